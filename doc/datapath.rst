@@ -1,0 +1,415 @@
+Bit-true datapath
+=================
+
+This chapter defines every arithmetic step of one channel exactly, so that a
+model written from it reproduces the RTL bit for bit. A channel's results
+depend only on its own input samples and its own configuration. They never
+depend on other channels or on the cycles at which its jobs ran.
+
+Notation
+--------
+
+All quantities are two's-complement integers unless marked unsigned.
+``x >>> s`` is an arithmetic shift right, which rounds toward minus infinity.
+Two operators are used throughout:
+
+* ``rnd(x, s)`` is ``(x + 2^(s-1)) >>> s`` for ``s >= 1`` and ``x`` for
+  ``s = 0`` (round half up).
+* ``sat(x, w)`` clamps ``x`` to ``[-2^(w-1), 2^(w-1) - 1]``.
+
+``wrap(x, w)`` keeps the low ``w`` bits of ``x`` and reads them as signed.
+Sums are exact unless a step states a width. Intermediate widths given below
+are large enough that no exact step overflows.
+
+Jobs and symbol numbers
+-----------------------
+
+A job is one symbol of one channel. The jobs of a channel are numbered
+``n = 0, 1, 2, ...`` from the start of its context. A context starts when a
+commit enables a disabled channel, when a commit changes the profile, any
+pulse selection, the samples per symbol or the symbol rate, and when a soft
+reset completes. Input samples of a context are numbered ``k = 0, 1, 2, ...``
+from the first sample that the context reads. Job ``n`` does the following:
+
+======================  ==================================================
+step                    work of job ``n``
+======================  ==================================================
+front end               reads its new input samples, derotates them and
+                        produces filter-line samples ``4n .. 4n+3``
+matched filters         outputs of symbol ``i = n - 5`` (jobs ``n >= 5``)
+branch metrics, ACS     extends the trellis by symbol ``i = n - 5``
+decision                hard decision of symbol ``n - 36`` (jobs ``n >= 36``)
+TED, PED, monitor TED   errors of symbol ``n - 6`` (jobs ``n >= 6``)
+FDD                     error of symbol ``n - 5`` (jobs ``n >= 6``)
+lock monitor            window update with the errors of job ``n``
+loop filters            loop outputs of job ``n``, applied by job ``n + 3``
+======================  ==================================================
+
+Jobs ``n < 5`` run the front end only. Jobs ``n < 6`` produce no errors, so
+their loop outputs equal those of the previous job and the monitor ignores
+them. The first decision sent is that of symbol 0, made by job 36.
+
+Context that has not been written since the context started reads as the
+initial value listed with each step. No memory is cleared. Every unit
+substitutes these values from the job number.
+
+Sample format
+-------------
+
+An input sample holds I in TDATA bits 15:0 and Q in bits 31:16, both signed
+16-bit. Input samples ``r[k]`` with ``k < 0`` read as zero.
+
+Carrier NCO and derotator
+-------------------------
+
+Each channel keeps a 32-bit phase accumulator ``phi`` (initial value 0).
+Job ``n`` derotates its new input samples ``k = k0 .. k1`` in order with the
+frequency word ``nu`` and the phase estimate ``theta`` of the loop outputs
+of job ``n - 3`` (see Loop filters). For each sample:
+
+.. code-block:: text
+
+   angle    = (phi + theta) mod 2^32
+   address  = ((angle >> 21) + 1) >> 1  mod 1024
+   c        = COS[address],  s = SIN[address]
+   yi       = sat(rnd(ri*c + rq*s, 15), 16)
+   yq       = sat(rnd(rq*c - ri*s, 15), 16)
+   phi      = (phi + nu) mod 2^32
+
+``COS[a] = round(32767 cos(2 pi a / 1024))`` and
+``SIN[a] = round(32767 sin(2 pi a / 1024))`` with round half away from zero.
+The table is generated and committed with its generator. The phase wraps
+exactly modulo 2^32, which is exactly modulo 2 pi.
+
+Farrow interpolator
+-------------------
+
+Positions are unsigned fixed-point numbers in input samples with 16
+fraction bits. The samples-per-symbol field ``sps`` (UQ4.12, 4.0 to 8.0) gives
+the output step ``step = 4 * sps``, which is exactly a quarter symbol in
+these units.
+
+The first output position of job ``n`` is
+
+.. code-block:: text
+
+   P(0, 0) = 0
+   P(n, 0) = P(n-1, 0) + 4*step + delta(n-3)        for n >= 1
+   P(n, j) = P(n, 0) + j*step                        j = 0 .. 3
+
+``delta(m)`` is the timing output of job ``m`` (zero for ``m < 0``). The
+position never decreases, because ``4*step >= 4.0`` samples while a clamped
+correction is at least ``-1.0``, and a re-seed jump is never negative.
+
+Output ``j`` uses base point ``b = floor(P(n, j))`` and fraction
+``mu = P(n, j) - b`` (16 bits), and the four derotated samples
+``y[b-1], y[b], y[b+1], y[b+2]``. The highest sample that job ``n`` needs is
+``h(n) = floor(P(n, 3)) + 2`` with ``h(-1) = -1``. Job ``n`` reads and
+derotates the new samples ``h(n-1) + 1 .. h(n)``, which are at most 13, and
+keeps the four samples ``h(n) - 3 .. h(n)`` for the next job. The window of
+the first output of job ``n`` never reaches below ``h(n-1) - 3``. Derotated
+samples with negative index read as zero.
+
+Each output is the cubic Lagrange interpolant through the four samples,
+computed on I and Q alike with ``x_m = y[b-1]``, ``x0 = y[b]``,
+``x1 = y[b+1]``, ``x2 = y[b+2]``:
+
+.. code-block:: text
+
+   d3 = -x_m + 3*x0 - 3*x1 + x2
+   d2 =  3*x_m - 6*x0 + 3*x1
+   d1 = -2*x_m - 3*x0 + 6*x1 - x2
+   d0 =  6*x0
+   h2 = ((d3 * mu) >>> 16) + d2
+   h1 = ((h2 * mu) >>> 16) + d1
+   h0 = ((h1 * mu) >>> 16) + d0
+   out = sat(rnd(h0 * 10923, 16), 16)
+
+The ``d`` terms fit in 20 bits and the ``h`` terms in 22 bits. The four
+outputs of job ``n`` become filter-line samples ``z[4n + j]``.
+
+Timing slips
+~~~~~~~~~~~~
+
+Each channel keeps a timing estimate ``tau`` modulo one symbol, in the same
+units, with initial value 0. Job ``n`` adds ``delta(n-3)``. If the result is
+at least ``2*step`` (half a symbol) it subtracts ``4*step``, and if it is
+below ``-2*step`` it adds ``4*step``. Each such wrap increments the slip
+counter. No sample or symbol is lost or repeated by a slip.
+
+Matched filters
+---------------
+
+A profile holds four pulses ``g_p[t]``, ``t = 0 .. 19``, as signed 16-bit
+taps (Q1.15). For symbol ``i`` and offset ``o`` the filter output is
+
+.. code-block:: text
+
+   acc = sum over t = 0..19 of g_p[t] * z[4i + o + t]     (I and Q alike)
+   x   = sat(rnd(acc, 16), 18)
+
+Filter-line samples ``z`` with negative index read as zero. The offsets are
+``o = 0`` (on time), ``o = -1`` (early), ``o = +1`` (late) and ``o = +2``
+(mid symbol). Job ``n`` computes, for symbol ``i = n - 5``:
+
+* the on-time output of every pulse in the detection mask, the PED mask, the
+  FDD pulse and the monitor pulse,
+* early and late outputs of every pulse in the TED mask, the FDD pulse and
+  the monitor pulse (at most three pulses, enforced at commit),
+* the mid output of the FDD pulse.
+
+Outputs that are not computed are zero. The outputs of symbol ``i`` are kept
+for job ``n + 1`` as the previous-symbol outputs. For job 5 the
+previous-symbol outputs are zero.
+
+Trellis and profiles
+--------------------
+
+A profile describes one mode with a tilted-phase trellis of ``S`` states
+(``S <= 16``) and ``M`` branches per state (``M = 2^bps``, ``bps`` = bits per
+symbol, 1 or 2). Entry ``(e, j)`` of the branch table, for ending state
+``e < S`` and predecessor ``j < M``, gives the start state ``s(e, j)``, the
+symbol ``u(e, j)`` and one angle index ``a_p(e, j)`` per pulse on a grid of
+``pi/8``. Every ending state has exactly ``M`` predecessors, and any state
+reaches any other in at most four symbols (the profile generator checks
+this).
+
+The pseudo-symbol of pulse ``p`` on branch ``(e, j)`` at symbol ``i`` is
+``exp(j pi/8 * A_p)`` with
+
+.. code-block:: text
+
+   A_p = (a_p(e, j) + T(i)) mod 16
+   T(i) = (-(i mod 16) * tilt_step) mod 16
+
+``tilt_step = 8 h (M - 1)`` comes from the profile header (4 for GMSK, 6 for
+quaternary h = 1/4, 12 for quaternary h = 1/2). The time-varying tilt makes
+all paths of the trellis merge, which bounds the spread of path metrics.
+
+Data symbols are ``u`` in ``0 .. M-1``. The CPM symbol is
+``alpha = 2u - (M - 1)``.
+
+Projections
+~~~~~~~~~~~
+
+The projection of a complex value ``v`` on grid angle ``A`` is
+``Re{exp(-j pi/8 * A) v}``:
+
+.. code-block:: text
+
+   proj(v, A) = rnd(vi*C[A] + vq*S[A], 14)          for A = 0..7
+   proj(v, A) = -proj(v, A - 8)                      for A = 8..15
+
+with ``C = 16384, 15137, 11585, 6270, 0, -6270, -11585, -15137`` and
+``S = 0, 6270, 11585, 15137, 16384, 15137, 11585, 6270``. The imaginary part
+``Im{exp(-j pi/8 * A) v}`` is ``proj(v, (A + 4) mod 16)``.
+
+Branch metrics (coherent build)
+-------------------------------
+
+For symbol ``i`` and every branch ``(e, j)``:
+
+.. code-block:: text
+
+   lam(e, j) = sum over p in detection mask of proj(ontime_p(i), A_p(e, j))
+   bm(e, j)  = clamp(rnd(lam, bm_shift), -4095, 4095)
+
+``bm_shift`` (0 to 15) is a channel field.
+
+Viterbi engine
+--------------
+
+Each channel keeps, per state, a 16-bit path metric ``PM``, a survivor of 32
+symbols (64 bits) and the predecessor index ``J`` of the last winning
+branch. All are zero when the context starts (job 5 reads zeros). For symbol
+``i`` and every ending state ``e < S``:
+
+.. code-block:: text
+
+   cand(j) = wrap(PM(s(e, j)) + bm(e, j), 16)       j = 0 .. M-1
+   w       = the lowest j whose cand(j) is not beaten by any other
+   PM'(e)  = cand(w)
+   SV'(e)  = (SV(s(e, w)) << 2 | u(e, w)) mod 2^64
+   J'(e)   = w
+
+``a`` beats ``b`` when ``wrap(a - b, 16) > 0``. States ``e >= S`` keep zero.
+The best state ``B`` is the lowest ``e < S`` whose ``PM'(e)`` is not beaten
+by any other state's. Symbol ``i`` releases the decision of symbol
+``i - 31``: bits 63:62 of ``SV'(B)``. Decisions of negative symbols are
+discarded, so the first is symbol 0 at job 36.
+
+Modulo comparison is exact while the spread of a channel's metrics stays
+below 2^15. With ``|bm| <= 4095`` and every state reachable from every other
+in at most ``K = 4`` symbols, the spread after any ACS is at most
+``K * 2 * 4095 = 32760 < 32768``. This is proved formally at reduced width
+and asserted in every simulation.
+
+Best path at depth one
+~~~~~~~~~~~~~~~~~~~~~~
+
+The best path's branch at depth one ends in ``D = s(B, J'(B))``, the start
+state of the best state's new winning branch, and it is entry
+``(D, J(D))`` with ``J(D)`` taken before this symbol's update. Its angles are
+``A_p = (a_p(D, J(D)) + T(i - 1)) mod 16`` and its symbol is bits 3:2 of
+``SV'(B)``. These angles direct the TED, the PED and the monitor TED for
+symbol ``i - 1``.
+
+Error detectors
+---------------
+
+Job ``n >= 6`` forms four errors. The TED, PED and monitor TED use the
+previous-symbol outputs (symbol ``n - 6``) and the depth-one angles ``A_p``.
+For pulse ``p``, ``dl_p = late_p - early_p`` (19 bits).
+
+.. code-block:: text
+
+   e_ted = sat(sum over p in TED mask of proj(dl_p, A_p), 24)
+   e_ped = sat(sum over p in PED mask of proj(ontime_p, (A_p + 4) mod 16), 24)
+
+The FDD uses the FDD pulse ``f`` of symbol ``n - 5`` (fresh) and of symbol
+``n - 6`` (previous):
+
+.. code-block:: text
+
+   x0 = mid_f(prev),     d0 = early_f(fresh) - late_f(prev)
+   x1 = ontime_f(fresh), d1 = late_f(fresh) - early_f(fresh)
+   e_fdd = sat(rnd(x0i*d0q - x0q*d0i + x1i*d1q - x1q*d1i, 16), 24)
+
+A positive ``e_fdd`` means that the residual carrier frequency is positive.
+
+The monitor TED is a noncoherent single-pulse TED on the monitor pulse
+``m`` with its own phase reference ``Q`` (20-bit I and Q, initial zero)
+along the best path:
+
+.. code-block:: text
+
+   dyi = proj(dl_m, A_m),       dyq = proj(dl_m, (A_m + 4) mod 16)
+   yi  = proj(ontime_m, A_m),   yq  = proj(ontime_m, (A_m + 4) mod 16)
+   e_mon = sat(rnd(Qi*dyi + Qq*dyq, 16), 24)
+   Qi' = sat(Qi + rnd(yi - Qi, 3), 20)
+   Qq' = sat(Qq + rnd(yq - Qq, 3), 20)
+
+``Q`` is updated after ``e_mon`` is formed, which is the forgetting factor
+``a = 0.875``. Jobs ``n < 6`` leave ``Q`` unchanged.
+
+Lock monitor
+------------
+
+Each channel has a lock state: frequency acquisition (0), timing and phase
+acquisition (1) and tracking (2). It starts in frequency acquisition. The
+monitor keeps four window sums ``Sf, St, Sp, Sm`` (40 bits, saturating), a
+window count and a hold-off count. When a context starts or any commit
+takes effect, the hold-off is 9 and the sums and count are zero.
+
+For job ``n`` the monitor reads the lock state ``L`` before the update; the
+loop filters of job ``n`` use ``L``. Then:
+
+1. If the probe is running, nothing below happens.
+2. If the hold-off is non-zero it is decremented and the errors are ignored.
+   Jobs ``n < 6`` are ignored the same way.
+3. Otherwise the errors are added to the sums and the count is incremented.
+   When the count reaches the window length ``W`` the window is judged, and
+   the sums and count are cleared.
+
+A window is judged with the magnitudes of the sums against the channel's
+thresholds. False lock means ``|Sm| >= false_threshold`` and
+``|St| < timing_threshold``. Phase good means ``|Sp| < phase_threshold`` in
+the coherent build and is always true in the noncoherent build.
+
+=========  ===========================================  ====================
+state      judgement                                    result
+=========  ===========================================  ====================
+0          ``|Sf| < freq_threshold``                    state 1
+1          false lock                                   re-seed, state 1
+1          ``|St| < timing_threshold`` and phase good   state 2, lock event
+2          false lock                                   re-seed, loss event,
+                                                        state 1
+2          ``|St| >= timing_threshold`` or not phase    loss event, state 1
+           good
+=========  ===========================================  ====================
+
+A re-seed adds the re-seed jump to the timing output of job ``n``, counts a
+false lock and sets the hold-off to 8. The jump is applied by the front end
+of job ``n + 3``, and the first symbol it moves is ``n + 3``, whose TED error
+is formed by job ``n + 9``. The hold-off therefore covers jobs ``n + 1`` to
+``n + 8`` and the next window starts with job ``n + 9``. The window length
+must be at least 16, which exceeds this delay.
+
+S-curve probe
+~~~~~~~~~~~~~
+
+A commit with the probe enabled starts a probe with the new configuration.
+From the first job of that configuration, the probe adds the selected error
+(TED, PED, FDD or monitor TED) of every job ``n >= 6`` to a 48-bit sum until
+it has added ``probe_length`` errors. While it runs, the monitor is frozen
+(no window updates, no state change, no re-seed) and the selected loop makes
+no update. When it completes, the sum is held for software, the probe-done
+event is raised and the loops and monitor resume.
+
+Loop filters
+------------
+
+Gains are pairs of a 16-bit unsigned mantissa ``G`` and a shift ``s``. An
+update is ``gain(e) = sat(rnd(e * G, s), 32)``. The acquisition gains apply
+in lock states 0 and 1, the tracking gains in state 2. Each channel keeps
+the frequency word ``nu`` (initial value ``freq_init``), the phase ``theta``
+(initial 0) and the phase integrator ``I`` (initial 0). Job ``n``
+computes its loop outputs as follows. A job without errors (``n < 6``) makes
+no update and outputs ``delta = 0``.
+
+.. code-block:: text
+
+   delta(n) = clamp(gain_timing(e_ted), -65536, 65536) + (reseed ? jump : 0)
+   nu(n)    = nu(n-1) + gain_freq(e_fdd)                       mod 2^32
+   first order:   theta(n) = theta(n-1) + gain_phase(e_ped)    mod 2^32
+   second order:  I(n)     = sat(I(n-1) + gain_phase_int(e_ped), 32)
+                  theta(n) = theta(n-1) + gain_phase(e_ped) + I(n)  mod 2^32
+
+The frequency loop updates only in lock state 0 in the coherent build (the
+FDD estimate is held once frequency lock is declared) and in every state in
+the noncoherent build. The phase loop updates only in states 1 and 2, and
+only in the coherent build. A loop selected by a running probe makes no
+update, and a frozen timing loop outputs ``delta = 0``.
+
+The outputs ``(delta(n), nu(n), theta(n))`` are applied by the front end of
+job ``n + 3``. For jobs ``n < 3`` the front end uses ``delta = 0``,
+``nu = freq_init`` and ``theta = 0``.
+
+Noncoherent build
+-----------------
+
+The noncoherent build has no PED and no phase loop, and replaces the
+coherent branch metric with ``Re{Q*(s) y}``. Per state it keeps a phase
+reference ``Q(e)`` and the reference ``Qs(e)`` of its surviving branch's
+start state (16-bit I and Q each, zero when the context starts).
+
+.. code-block:: text
+
+   yi(e, j) = sum over p in detection mask of proj(ontime_p, A_p(e, j))
+   yq(e, j) = sum over p in detection mask of proj(ontime_p, (A_p(e, j)+4) mod 16)
+   ri, rq   = rnd(yi, 4), rnd(yq, 4)        saturated to 16 bits
+   lam      = Qi(s)*ri + Qq(s)*rq           with s = s(e, j)
+   bm(e, j) = clamp(rnd(lam, 15 + bm_shift), -4095, 4095)
+   Q'(e)    = sat(Q(s) + rnd(r - Q(s), 3), 16)       for the winning branch
+   Qs'(e)   = Q(s)
+
+A state with ``Q = 0`` gives zero metrics, so for the first symbol
+(``Q`` all zero) every branch ties and the lowest predecessor wins. The
+TED uses the start-state reference of the depth-one branch:
+
+.. code-block:: text
+
+   e_ted = sat(rnd(Qsi(D)*dyi + Qsq(D)*dyq, 15), 24)
+
+with ``dy`` summed over the TED mask as in the monitor TED. The FDD, the
+monitor TED and the loops are as in the coherent build.
+
+Decisions and egress
+--------------------
+
+Decisions are packed per channel, least significant first, into 32-bit
+words of ``32 / bps`` symbols. A beat carries the word, the number of valid
+symbols and the symbol number of its first symbol. Symbol numbers count from
+0 at the start of the context. A partial word is sent when a commit that
+starts a new context or disables the channel takes effect. A soft reset
+discards the partial word.

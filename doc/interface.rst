@@ -1,0 +1,271 @@
+Interface
+=========
+
+Planigale-CPM has one clock, one asynchronous active-low reset, an
+AXI4-Stream sample input, an AXI4-Stream decision output, an APB register
+port and a level interrupt. All ports are synchronous to ``clk``.
+
+Ports
+-----
+
+=================  =====  =========  ==========================================
+port               width  direction  description
+=================  =====  =========  ==========================================
+``clk``            1      in         600 MHz clock
+``rst_n``          1      in         asynchronous reset, active low; release
+                                     is synchronized inside the block
+``s_axis_tvalid``  1      in         input sample valid
+``s_axis_tready``  1      out        low only while the block is in reset
+``s_axis_tdata``   32     in         sample, I in bits 15:0, Q in 31:16,
+                                     signed
+``s_axis_tid``     4      in         channel tag
+``m_axis_tvalid``  1      out        decision beat valid
+``m_axis_tready``  1      in         decision beat accepted
+``m_axis_tdata``   32     out        packed decisions, first symbol in the
+                                     least significant bits
+``m_axis_tid``     4      out        channel tag
+``m_axis_tuser``   38     out        bits 5:0 valid symbols in the beat,
+                                     bits 37:6 symbol number of the first
+                                     symbol
+``apb_psel``       1      in         APB select
+``apb_penable``    1      in         APB enable
+``apb_pwrite``     1      in         APB write
+``apb_paddr``      16     in         byte address, bits 1:0 ignored
+``apb_pwdata``     32     in         write data
+``apb_prdata``     32     out        read data
+``apb_pready``     1      out        transfer complete
+``apb_pslverr``    1      out        transfer error
+``irq``            1      out        level interrupt
+=================  =====  =========  ==========================================
+
+Both AXI4-Stream ports follow the AXI4-Stream rules: a beat transfers in a
+cycle where TVALID and TREADY are both high, and the output holds TVALID and
+its payload stable until the beat transfers. The build parameter
+``COHERENT`` of ``pg_cpm_demod`` selects the coherent (1) or noncoherent (0)
+build. The ports are the same in both builds.
+
+Input stream
+------------
+
+The input accepts one beat every cycle outside reset. A sample is dropped,
+and counted in its channel's drop counter, when its channel is disabled,
+when its channel has a soft reset or a context start in progress, or when
+its partition already holds 256 samples (counting samples that are staged or
+queued for writing). A dropped sample has no other effect. Samples of one
+channel are used in arrival order.
+
+Output stream
+-------------
+
+A beat holds ``32 / bps`` decisions of one channel (32 for GMSK, 16 for the
+quaternary modes), least significant first, or fewer when a partial word is
+flushed. TUSER gives the number of valid symbols and the symbol number of
+the first one, counted from 0 at the start of the channel's context. Beats
+of one channel are in symbol order. The order of beats of different channels
+is free. While TREADY is low the block stops issuing jobs once its output
+reserve is used up, so no decision is lost and input samples then overflow
+their partitions as usual.
+
+Resets
+------
+
+While ``rst_n`` is low and for two cycles after it rises, TREADY and PREADY
+are low and every control register, counter and channel state is at its reset
+value. The first beat and the first APB access after that are accepted.
+Memory contents are not reset and are never read before they are written in
+the current context.
+
+A soft reset of one channel (``CMD.reset``) stops its jobs and drops its
+incoming samples. Its jobs in flight finish without effect, its partial
+output word is discarded, and then its partition, context and lock state are
+cleared and ``STATUS.reset_done`` is set. The channel's active configuration
+is unchanged and, if enabled, it starts a new context. Counters are cleared
+only by ``CMD.clear_counters``. Other channels are not affected.
+
+Register map
+------------
+
+Addresses are byte addresses. Global registers are at ``0x0000``, channel
+``c`` at ``0x1000 + 0x100 * c``, and profile ``p`` at
+``0x8000 + 0x400 * p``. An access to any other address completes with
+PSLVERR and has no effect, and so does a write to a read-only register. A
+read of a write-only register returns zero. Every access completes in the
+cycle after PENABLE rises (one wait state).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+========  ================  ======  ========  =================================
+offset    name              access  reset     description
+========  ================  ======  ========  =================================
+0x000     ``ID``            RO      0x50474350  block identifier
+0x004     ``BUILD``         RO      see text  bit 0 coherent, bits 15:8 number
+                                              of channels
+0x010     ``IRQ_ENABLE``    RW      0         per-cause interrupt enables,
+                                              bits as ``EVENT``
+0x014     ``IRQ_CHANNELS``  RO      0         bit ``c`` set when channel
+                                              ``c`` has an enabled event
+0x018     ``LOAD_SYMBOL``   RO      0         admitted symbol rate, ksym/s
+0x01C     ``LOAD_INPUT``    RO      0         admitted input rate, kS/s
+========  ================  ======  ========  =================================
+
+``BUILD`` reads ``0x00001001`` in the coherent build and ``0x00001000`` in
+the noncoherent build. ``irq`` is high while any bit of ``IRQ_CHANNELS`` is
+set.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Offsets ``0x00`` to ``0x4C`` are shadow configuration registers. Software
+writes them freely, and they take effect together at a commit. Reading them
+returns the shadow value. Offsets ``0xC0`` to ``0xC8`` read back the active
+configuration.
+
+========  ====================  ======  ==========  ===========================
+offset    name                  access  reset       description
+========  ====================  ======  ==========  ===========================
+0x00      ``CTRL``              RW      0           see fields below
+0x04      ``SYMRATE``           RW      0           symbol rate in ksym/s
+0x08      ``SPS``               RW      0x4000      samples per symbol, UQ4.12
+0x0C      ``FREQ_INIT``         RW      0           initial frequency word
+0x10      ``GAIN_TIMING_ACQ``   RW      0           gain, fields below
+0x14      ``GAIN_TIMING_TRK``   RW      0           gain
+0x18      ``GAIN_FREQ_ACQ``     RW      0           gain
+0x1C      ``GAIN_FREQ_TRK``     RW      0           gain
+0x20      ``GAIN_PHASE_ACQ``    RW      0           proportional phase gain
+0x24      ``GAIN_PHASE_TRK``    RW      0           proportional phase gain
+0x28      ``GAIN_PHINT_ACQ``    RW      0           integral phase gain
+0x2C      ``GAIN_PHINT_TRK``    RW      0           integral phase gain
+0x30      ``LOCK_WINDOW``       RW      64          window length, symbols,
+                                                    bits 15:0
+0x34      ``FREQ_THRESHOLD``    RW      0           32-bit unsigned
+0x38      ``TIMING_THRESHOLD``  RW      0           32-bit unsigned
+0x3C      ``PHASE_THRESHOLD``   RW      0           32-bit unsigned
+0x40      ``FALSE_THRESHOLD``   RW      0xFFFFFFFF  32-bit unsigned
+0x44      ``RESEED_JUMP``       RW      0           forward jump, input
+                                                    samples with 16 fraction
+                                                    bits, bits 18:0
+0x48      ``PROBE``             RW      0           bit 0 enable, bits 2:1
+                                                    select, bits 31:16 length
+0x80      ``CMD``               WO      0           bit 0 commit, bit 1 soft
+                                                    reset, bit 2 clear counters
+0x84      ``STATUS``            RO      0           see fields below
+0x88      ``EVENT``             W1C     0           sticky events, see below
+0x8C      ``COMMIT_JOB``        RO      0           job number at which the
+                                                    last commit took effect
+0x90      ``DROP_COUNT``        RO      0           dropped input samples
+0x94      ``SLIP_COUNT``        RO      0           timing slips
+0x98      ``LOCK_COUNT``        RO      0           lock events
+0x9C      ``LOSS_COUNT``        RO      0           loss-of-lock events
+0xA0      ``FALSE_COUNT``       RO      0           false locks (re-seeds)
+0xA4      ``JOB_COUNT``         RO      0           jobs issued in the context
+0xA8      ``PROBE_SUM_LO``      RO      0           probe sum bits 31:0
+0xAC      ``PROBE_SUM_HI``      RO      0           probe sum bits 47:32,
+                                                    sign-extended
+0xB0      ``FIFO_LEVEL``        RO      0           samples in the partition
+0xC0      ``ACTIVE_CTRL``       RO      0           active ``CTRL``
+0xC4      ``ACTIVE_SYMRATE``    RO      0           active ``SYMRATE``
+0xC8      ``ACTIVE_SPS``        RO      0x4000      active ``SPS``
+========  ====================  ======  ==========  ===========================
+
+Counters are 32 bits and saturate at their maximum.
+
+``CTRL`` fields:
+
+=======  ======================  ==============================================
+bits     field                   meaning
+=======  ======================  ==============================================
+0        ``enable``              channel enabled
+2:1      ``profile``             coefficient profile 0 to 3
+7:4      ``detect_mask``         pulses used by the branch metrics
+11:8     ``ted_mask``            pulses used by the TED
+15:12    ``ped_mask``            pulses used by the PED
+17:16    ``fdd_pulse``           pulse used by the FDD
+19:18    ``monitor_pulse``       pulse used by the monitor TED
+20       ``phase_second_order``  second-order phase loop
+27:24    ``bm_shift``            branch-metric shift
+=======  ======================  ==============================================
+
+Gain registers hold the mantissa in bits 15:0 and the shift in bits 20:16.
+
+``STATUS`` fields: bit 0 active enable, bit 1 commit pending, bit 2 soft
+reset pending, bit 3 reset done, bits 5:4 lock state, bit 6 probe running,
+bits 10:8 reason of the last refused commit (0 none, 1 symbol load, 2 input
+load, 3 symbol rate range, 4 samples-per-symbol range, 5 more than three
+early/late pulses, 6 re-seed jump above half a symbol, 7 window below 16).
+
+``EVENT`` bits: 0 commit applied, 1 commit refused, 2 lock, 3 loss of lock,
+4 false lock, 5 sample dropped, 6 reset done, 7 probe done.
+
+Profile memory
+~~~~~~~~~~~~~~
+
+=================  ======  ===================================================
+offset             access  description
+=================  ======  ===================================================
+0x000              RW      header: bits 1:0 bits per symbol, bits 6:2 number
+                           of states (1 to 16), bits 11:8 tilt step
+0x004 to 0x0A3     RW      taps, two per word: tap ``t`` of pulse ``p`` at
+                           word ``1 + 10p + t/2``, even ``t`` in bits 15:0
+0x100 to 0x1FC     RW      branch table, entry ``(e, j)`` at word
+                           ``64 + 4e + j``: bits 3:0 start state, bits 5:4
+                           symbol, bits 11:8, 15:12, 19:16, 23:20 angles of
+                           pulses 0 to 3
+=================  ======  ===================================================
+
+Other profile offsets are unmapped. A write to a profile used by any enabled
+channel's active or pending configuration completes with PSLVERR and has no
+effect. Reads of profile memory are always allowed.
+
+Commits and admission
+---------------------
+
+``CMD.commit`` makes the commit pending. The channel then receives no new
+job. When its last job in flight has written back, the commit is checked
+and either applied or refused, and the channel resumes. A commit is refused
+when a field is out of range or when the totals over enabled channels would
+exceed 128,000 ksym/s or 512,000 kS/s, where a channel's input rate is
+``floor(SYMRATE * SPS / 4096)``. The ranges are: ``SYMRATE`` 50 to 10,000,
+``SPS`` 0x4000 to 0x8000, at most three distinct pulses among the TED mask,
+the FDD pulse and the monitor pulse, ``RESEED_JUMP`` at most ``2 * SPS * 16``
+(half a symbol), and ``LOCK_WINDOW`` at least 16. Ranges are checked only
+when the new configuration has ``enable`` set. A refused commit leaves the
+active configuration unchanged and records the reason.
+
+An applied commit copies every shadow register to the active configuration.
+It starts a new context when it enables a disabled channel, or changes the
+profile, any of the masks or pulse fields, ``SYMRATE`` or ``SPS`` of an
+enabled channel. Enabling a disabled channel discards the samples left in
+its partition. A new context on a channel that stays enabled keeps them and
+starts at the next unread sample. A commit that disables the channel, or
+starts a new context, first sends the channel's partial output word.
+``COMMIT_JOB`` records the job number of the channel's next job (0 for a new
+context).
+
+Where requests meet
+-------------------
+
+======================================  =======================================
+case                                    outcome
+======================================  =======================================
+commit and soft reset pending together  the soft reset completes first, then
+                                        the commit is checked and applied
+commit while a commit is pending        the later write has no further effect;
+                                        the commit uses the shadow registers
+                                        at the time it is applied
+shadow write while a commit is pending  the write is included if it is
+                                        completed before the commit is applied
+sample for a partition being read       the read sees only samples written
+                                        before its job was issued; the new
+                                        sample is stored
+profile write while a channel uses it   PSLVERR, no change
+two channels' commits at once           applied one at a time in channel
+                                        order; each sees the totals left by
+                                        the one before
+APB access in the first cycle after     PREADY stays low until the reset has
+reset                                   ended, then the access completes
+sample beat in the first cycle after    accepted once TREADY is high, which is
+reset                                   the third cycle after ``rst_n`` rises
+output stall during a commit flush      the commit waits for a free output
+                                        entry beyond the reserved ones
+======================================  =======================================

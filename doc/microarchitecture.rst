@@ -1,0 +1,125 @@
+Microarchitecture
+=================
+
+The block is a fixed-cadence pipeline. The scheduler issues at most one job
+every slot of four cycles, and every unit accepts one job per slot without
+stalling. Jobs pass from unit to unit in issue order, each carried by a
+one-cycle valid strobe and a job descriptor (``job_t``: channel, job number
+and a saturating age). Every unit forwards every job, including jobs that
+have no work for it, so the write-back at the end of the pipeline counts
+every job. Where a unit needs results of two earlier units, it buffers the
+earlier one in an in-order queue and pops it when the later one arrives.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+   s_axis -> pg_ingress (staging, write queue, pg_sample_fifo)
+                 |
+   pg_scheduler -+-> pg_front_end (pg_nco_derotator, pg_farrow)
+                        |
+                        v
+                    pg_mf_bank -----------------------+
+                        |                             |
+                        v                             v
+                    pg_bmu -> pg_viterbi -> pg_error_detectors
+                                  |                   |
+                                  v                   v
+                    m_axis <- pg_egress     pg_loop_filters (pg_lock_monitor)
+                                                      |
+                        loop outputs to pg_front_end, write-back to pg_scheduler
+
+   pg_apb_regs (shadow and active configuration, profiles, counters, commits)
+
+Unit interfaces
+---------------
+
+=============================  ============================================
+signal group                   contract
+=============================  ============================================
+``sched_front_job_*``          one strobe per grant, at most one per slot;
+                               never the same channel twice within 8 slots
+``front_fifo_read_*``          one request per job for ``count`` samples
+                               (at most 13) from the head of the channel's
+                               partition; ``fifo_front_data`` returns the
+                               next 16 samples at a fixed latency, and the
+                               head advances by ``count``
+``front_loop_read_*``          reads ring entry ``(n + 1) mod 4`` of the
+                               channel for job ``n``; ``loop_front_apply``
+                               is valid the next cycle
+``front_mf_*``                 one strobe per job with the four filter-line
+                               samples ``4n .. 4n+3``
+``mf_bmu_*``                   one strobe per job with the fresh outputs of
+                               symbol ``n - 5`` and the stored outputs of
+                               symbol ``n - 6`` (zero where not computed)
+``bmu_vit_*``                  four consecutive strobes per job; cycle ``c``
+                               carries metrics of ending states ``4c`` to
+                               ``4c + 3``, element ``4 (e mod 4) + j``
+``vit_det_*``                  one strobe per job with the depth-one branch
+``vit_egress_*``               one strobe per decision (jobs ``n >= 36``)
+``det_loop_*``                 one strobe per job with the four errors;
+                               ``errors_valid`` is low for ``n < 6``
+``loop_sched_done_*``          one strobe per job when its last context
+                               write has completed
+=============================  ============================================
+
+Per-channel context
+-------------------
+
+Every unit that keeps per-channel context reads it when a job enters and
+writes it back within 32 cycles. Because a channel is never granted twice
+within 8 slots and nothing stalls, the next job of the channel always reads
+the written-back value, and no unit forwards or interlocks. Context that has
+not been written since the context started is replaced by its initial value,
+chosen from the job number, so memories are never cleared. The flops that
+hold per-channel state in the front end, the detectors and the loops are
+treated the same way.
+
+The register file changes a channel's active configuration only while the
+channel has no job in flight, so a job sees one configuration from issue to
+write-back.
+
+Scheduler
+---------
+
+Each channel has a credit counter (28 bits, 24 fraction bits, in jobs). Every
+cycle it gains ``(SYMRATE * 7606) >> 8``, which is the configured symbol rate
+times 17/16 divided by 600 MHz, and it saturates at 4.0 jobs. A grant costs
+1.0. A channel is eligible when it is enabled, not held by the register file,
+its partition holds at least 13 samples in the macro, its credit is at least
+1.0, its last grant is at least 8 slots old, it has fewer than 3 jobs in
+flight, and the output reserve covers every job in flight plus one. At the
+first cycle of each slot one eligible channel is granted, in round-robin
+order starting after the last grant.
+
+A backlogged channel, one that is enabled and not held and whose partition
+holds at least 13 samples, is granted within
+``max(Wc, Ws, Wf) + 15`` slots of becoming backlogged, where ``Wc`` is the
+number of slots until its credit reaches 1.0, ``Ws`` the number of slots
+until its last grant is 8 slots old, and ``Wf`` the number of slots until its
+oldest job in flight writes back, provided the output reserve is not short.
+This bound is proved for four channels and asserted in every simulation.
+
+Memories
+--------
+
+=======================  =================================  =================
+store                    organisation                       wrapper
+=======================  =================================  =================
+sample FIFO              two banks of 256 words x 256 bits  ``pg_ram_1rw``
+                         (8 samples a word), word address
+                         interleaved
+filter line              four banks of 64 x 64 bits, pairs  ``pg_ram_1r1w``
+                         of samples interleaved by pair
+                         index
+Viterbi context          64 rows x 320 bits, four rows a    ``pg_ram_1r1w``
+                         channel
+previous filter outputs  flops
+profiles                 flops, written through APB
+=======================  =================================  =================
+
+The wrappers map arrays above 4,096 bits to the PDK's fakeram and
+fakeregfile macros and smaller ones to flops. Their simulation models return
+read data one cycle after the read, and a read of the address written in the
+same cycle returns the old data.
