@@ -49,6 +49,13 @@ Jobs ``n < 5`` run the front end only. Jobs ``n < 6`` produce no errors, so
 their loop outputs equal those of the previous job and the monitor ignores
 them. The first decision sent is that of symbol 0, made by job 36.
 
+Job numbers are 32 bits and wrap modulo 2^32. Every rule that compares a
+job number with a small constant (``n < 3``, ``n < 5``, ``n < 6``, ``n < 36``
+and the context start ``n = 0``) uses the job's age ``min(n, 63)`` instead,
+which the scheduler keeps in a saturating counter, so the rules still hold
+after the number wraps. Rules that use a job number modulo 4 or 16 use the
+number itself.
+
 Context that has not been written since the context started reads as the
 initial value listed with each step. No memory is cleared. Every unit
 substitutes these values from the job number.

@@ -123,7 +123,7 @@ module pg_farrow
       line_window <= front_farrow_window;
       line_mu <= front_farrow_mu;
       line_count <= front_farrow_count;
-      line_history <= (front_farrow_job.index == '0) ? '0 :
+      line_history <= (front_farrow_job.age == '0) ? '0 :
           channel_history[front_farrow_job.channel];
     end
     if (nco_farrow_valid && (32'(nco_farrow_group) < NEW_SAMPLES / LANES)) begin

@@ -155,13 +155,13 @@ module pg_front_end
   end
 
   // stage 1: context read, initial values at a context start
-  assign context_start_s0 = (sched_front_job.index == '0);
+  assign context_start_s0 = (sched_front_job.age == '0);
 
   always_ff @(posedge clk) begin
     if (sched_front_job_valid) begin
       job_s1 <= sched_front_job;
       context_start_s1 <= context_start_s0;
-      loop_default_s1 <= (sched_front_job.index < LOOP_DELAY_JOBS);
+      loop_default_s1 <= (sched_front_job.age < JOB_AGE_W'(LOOP_DELAY_JOBS));
       position_s1 <= channel_position[sched_front_job.channel];
       tau_s1 <= context_start_s0 ? '0 : channel_tau[sched_front_job.channel];
       phase_s1 <= context_start_s0 ? '0 : channel_phase[sched_front_job.channel];

@@ -94,9 +94,9 @@ module pg_mf_bank
     end
   end
 
-  assign in_fresh_s1        = (in_job_s1.index >= job_index_t'(FIRST_MF_JOB));
-  assign in_prev_s1         = (in_job_s1.index > job_index_t'(FIRST_MF_JOB));
-  assign in_first_symbol_s1 = (in_job_s1.index == job_index_t'(FIRST_MF_JOB));
+  assign in_fresh_s1        = (in_job_s1.age >= JOB_AGE_W'(FIRST_MF_JOB));
+  assign in_prev_s1         = (in_job_s1.age > JOB_AGE_W'(FIRST_MF_JOB));
+  assign in_first_symbol_s1 = (in_job_s1.age == JOB_AGE_W'(FIRST_MF_JOB));
 
   // filter line banks
   logic [LINE_BANKS-1:0] line_write_enable;

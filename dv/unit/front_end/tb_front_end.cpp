@@ -406,7 +406,7 @@ void Bench::issue(int channel) {
   Expected e;
   e.channel = channel;
   e.index = n;
-  e.age = static_cast<uint32_t>(rng_.below(64));
+  e.age = n < 63 ? n : 63;
   for (int j = 0; j < kOutputs; ++j) e.out[j] = r.out[j];
   expected_.push_back(e);
   s.expected_counts.push_back(r.count);

@@ -447,7 +447,7 @@ class Bench {
     Expect e;
     e.channel = c;
     e.index = n;
-    e.age = uint32_t(uniform(0, 63));
+    e.age = n < 63 ? n : 63;
     e.due = cycle_ + kLatency;
     if (n >= kFirstMfJob) e.fresh = Model::symbol_outputs(ch, int64_t(n) - kFirstMfJob);
     if (n >= kFirstMfJob + 1) e.prev = Model::symbol_outputs(ch, int64_t(n) - kFirstMfJob - 1);
