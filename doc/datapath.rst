@@ -138,11 +138,13 @@ outputs of job ``n`` become filter-line samples ``z[4n + j]``.
 Timing slips
 ~~~~~~~~~~~~
 
-Each channel keeps a timing estimate ``tau`` modulo one symbol, in the same
-units, with initial value 0. Job ``n`` adds ``delta(n-3)``. If the result is
-at least ``2*step`` (half a symbol) it subtracts ``4*step``, and if it is
-below ``-2*step`` it adds ``4*step``. Each such wrap increments the slip
-counter. No sample or symbol is lost or repeated by a slip.
+Each channel keeps a timing estimate ``tau`` in the same units, with initial
+value 0. Job ``n`` adds ``delta(n-3)``. If the result is at least ``4*step``
+(one symbol) it subtracts ``4*step``, and if it is below ``-4*step`` it adds
+``4*step``. Each such wrap increments the slip counter. The estimate
+returns to the middle of its range after a wrap, so timing jitter near a wrap
+point is not counted as repeated slips. No sample or symbol is lost or
+repeated by a slip.
 
 Matched filters
 ---------------
@@ -302,8 +304,9 @@ along the best path:
 Lock monitor
 ------------
 
-Each channel has a lock state: frequency acquisition (0), timing and phase
-acquisition (1) and tracking (2). It starts in frequency acquisition. The
+Each channel has a lock state: frequency acquisition (0), frequency
+refinement (3), timing and phase acquisition (1) and tracking (2). It starts
+in frequency acquisition. The
 monitor keeps four window sums ``Sf, St, Sp, Sm`` (40 bits, saturating), a
 window count and a hold-off count. When a context starts or any commit
 takes effect, the hold-off is 9 and the sums and count are zero.
@@ -313,8 +316,9 @@ loop filters of job ``n`` use ``L``. Then:
 
 1. If the probe is running, nothing below happens.
 2. If the hold-off is non-zero it is decremented and the errors are ignored.
-   Jobs ``n < 6`` are ignored the same way.
-3. Otherwise the errors are added to the sums and the count is incremented.
+   This applies to every job, including jobs ``n < 6``.
+3. Otherwise, for jobs ``n >= 6``, the errors are added to the sums and the
+   count is incremented.
    When the count reaches the window length ``W`` the window is judged, and
    the sums and count are cleared.
 
@@ -326,7 +330,8 @@ the coherent build and is always true in the noncoherent build.
 =========  ===========================================  ====================
 state      judgement                                    result
 =========  ===========================================  ====================
-0          ``|Sf| < freq_threshold``                    state 1
+0          ``|Sf| < freq_threshold``                    state 3
+3          ``|Sf| < freq_threshold``                    state 1
 1          false lock                                   re-seed, state 1
 1          ``|St| < timing_threshold`` and phase good   state 2, lock event
 2          false lock                                   re-seed, loss event,
@@ -335,7 +340,9 @@ state      judgement                                    result
            good
 =========  ===========================================  ====================
 
-A re-seed adds the re-seed jump to the timing output of job ``n``, counts a
+Frequency refinement runs the frequency loop at its tracking gain, so the
+estimate that is held from state 1 onward in the coherent build carries far
+less self-noise than the acquisition estimate. A re-seed adds the re-seed jump to the timing output of job ``n``, counts a
 false lock and sets the hold-off to 8. The jump is applied by the front end
 of job ``n + 3``, and the first symbol it moves is ``n + 3``, whose TED error
 is formed by job ``n + 9``. The hold-off therefore covers jobs ``n + 1`` to
@@ -357,8 +364,10 @@ Loop filters
 ------------
 
 Gains are pairs of a 16-bit unsigned mantissa ``G`` and a shift ``s``. An
-update is ``gain(e) = sat(rnd(e * G, s), 32)``. The acquisition gains apply
-in lock states 0 and 1, the tracking gains in state 2. Each channel keeps
+update is ``gain(e) = sat(rnd(e * G, s), 32)``. The timing and phase loops
+use their acquisition gains in lock states 0, 3 and 1 and their tracking
+gains in state 2. The frequency loop uses its acquisition gain in state 0 and
+its tracking gain in every other state. Each channel keeps
 the frequency word ``nu`` (initial value ``freq_init``), the phase ``theta``
 (initial 0) and the phase integrator ``I`` (initial 0). Job ``n``
 computes its loop outputs as follows. A job without errors (``n < 6``) makes
@@ -372,9 +381,9 @@ no update and outputs ``delta = 0``.
    second order:  I(n)     = sat(I(n-1) + gain_phase_int(e_ped), 32)
                   theta(n) = theta(n-1) + gain_phase(e_ped) + I(n)  mod 2^32
 
-The frequency loop updates only in lock state 0 in the coherent build (the
-FDD estimate is held once frequency lock is declared) and in every state in
-the noncoherent build. The phase loop updates only in states 1 and 2, and
+The frequency loop updates only in lock states 0 and 3 in the coherent build
+(the FDD estimate is held once frequency lock is declared) and in every state
+in the noncoherent build. The phase loop updates only in states 1 and 2, and
 only in the coherent build. A loop selected by a running probe makes no
 update, and a frozen timing loop outputs ``delta = 0``.
 

@@ -91,7 +91,7 @@ module pg_front_end
   phase_t freq_s3;
   phase_t freq_triple_s3;
   position_t step_wide_s3;
-  tau_t two_step_s3;
+  tau_t symbol_step_s3;
   position_t [FARROW_OUTPUTS-1:0] output_position_s3;
 
   // stage 4: request, queue entries and write-back
@@ -209,7 +209,7 @@ module pg_front_end
 
   // stage 4: windows, sample count, timing wrap candidates, lane angles
   assign step_wide_s3 = POSITION_W'(step_s3);
-  assign two_step_s3 = TAU_W'(step_s3) <<< 1;
+  assign symbol_step_s3 = TAU_W'(step_s3) <<< 2;
   assign output_position_s3[0] = first_position_s3;
   assign output_position_s3[1] = first_position_s3 + step_wide_s3;
   assign output_position_s3[2] = first_position_s3 + (step_wide_s3 <<< 1);
@@ -225,10 +225,10 @@ module pg_front_end
       count_s4 <= last_position_s3[POS_FRAC_W+:COUNT_W];
       position_next_s4 <= last_position_s3[POS_FRAC_W-1:0];
       tau_sum_s4 <= tau_sum_s3;
-      tau_down_s4 <= tau_sum_s3 - (two_step_s3 <<< 1);
-      tau_up_s4 <= tau_sum_s3 + (two_step_s3 <<< 1);
-      tau_high_s4 <= (tau_sum_s3 >= two_step_s3);
-      tau_low_s4 <= (tau_sum_s3 < -two_step_s3);
+      tau_down_s4 <= tau_sum_s3 - symbol_step_s3;
+      tau_up_s4 <= tau_sum_s3 + symbol_step_s3;
+      tau_high_s4 <= (tau_sum_s3 >= symbol_step_s3);
+      tau_low_s4 <= (tau_sum_s3 < -symbol_step_s3);
       phase_s4 <= phase_s3;
       angle_s4[0] <= angle_s3;
       angle_s4[1] <= angle_s3 + freq_s3;

@@ -121,7 +121,8 @@ package pg_pkg;
   typedef enum logic [1:0] {
     LOCK_FREQ_ACQ = 2'd0,
     LOCK_SYNC_ACQ = 2'd1,
-    LOCK_TRACK = 2'd2
+    LOCK_TRACK = 2'd2,
+    LOCK_FREQ_FINE = 2'd3
   } lock_state_e;
 
   typedef enum logic [1:0] {

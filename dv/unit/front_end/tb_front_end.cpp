@@ -141,10 +141,10 @@ class ChannelModel {
       result.out[j].q = interpolate(x[0].q, x[1].q, x[2].q, x[3].q, mu);
     }
     tau_ += loop.delta;
-    if (tau_ >= 2 * step) {
+    if (tau_ >= 4 * step) {
       tau_ -= 4 * step;
       result.slip = true;
-    } else if (tau_ < -2 * step) {
+    } else if (tau_ < -4 * step) {
       tau_ += 4 * step;
       result.slip = true;
     }
