@@ -1,0 +1,438 @@
+#include "pg_float_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <fstream>
+#include <sstream>
+#include <stdexcept>
+
+namespace pg {
+
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+
+Complex rotate(Complex v, int angle) {
+  double a = -kPi / 8.0 * static_cast<double>(angle & 15);
+  return v * Complex(std::cos(a), std::sin(a));
+}
+
+double wrap_cycles(double x) { return x - std::floor(x); }
+
+std::string trim(const std::string& s) {
+  size_t a = s.find_first_not_of(" \t\r\n");
+  if (a == std::string::npos) return "";
+  size_t b = s.find_last_not_of(" \t\r\n");
+  return s.substr(a, b - a + 1);
+}
+
+}  // namespace
+
+FloatProfile load_float_profile(const std::string& path) {
+  std::ifstream in(path);
+  if (!in) throw std::runtime_error("cannot open profile " + path);
+  std::array<uint32_t, 256> words{};
+  std::array<bool, 256> written{};
+  std::string raw;
+  int number = 0;
+  while (std::getline(in, raw)) {
+    ++number;
+    std::string line = trim(raw);
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string offset_text, data_text, extra;
+    if (!(fields >> offset_text >> data_text) || (fields >> extra))
+      throw std::runtime_error(path + ":" + std::to_string(number) + ": unparsed line");
+    size_t used = 0;
+    unsigned long offset = std::stoul(offset_text, &used, 16);
+    if (used != offset_text.size() || offset % 4 || offset >= 0x400)
+      throw std::runtime_error(path + ":" + std::to_string(number) + ": bad offset");
+    unsigned long data = std::stoul(data_text, &used, 16);
+    if (used != data_text.size() || data > 0xFFFFFFFFul)
+      throw std::runtime_error(path + ":" + std::to_string(number) + ": bad data");
+    words[offset / 4] = static_cast<uint32_t>(data);
+    written[offset / 4] = true;
+  }
+  if (!written[0]) throw std::runtime_error(path + ": no header");
+
+  FloatProfile p;
+  p.bits_per_symbol = static_cast<int>(words[0] & 3);
+  p.states = static_cast<int>((words[0] >> 2) & 31);
+  p.tilt_step = static_cast<int>((words[0] >> 8) & 15);
+  for (int pulse = 0; pulse < 4; ++pulse) {
+    for (int t = 0; t < 20; ++t) {
+      uint32_t w = words[1 + 10 * pulse + t / 2];
+      auto half = static_cast<int16_t>((t & 1) ? (w >> 16) : (w & 0xFFFF));
+      p.taps[pulse][t] = static_cast<double>(half);
+    }
+  }
+  for (int e = 0; e < 16; ++e) {
+    for (int j = 0; j < 4; ++j) {
+      uint32_t w = words[64 + 4 * e + j];
+      FloatBranch& b = p.table[e][j];
+      b.start = static_cast<int>(w & 15);
+      b.symbol = static_cast<int>((w >> 4) & 3);
+      for (int pulse = 0; pulse < 4; ++pulse)
+        b.angle[pulse] = static_cast<int>((w >> (8 + 4 * pulse)) & 15);
+    }
+  }
+  return p;
+}
+
+std::string check_float_profile(const FloatProfile& p) {
+  if (p.bits_per_symbol < 1 || p.bits_per_symbol > 2) return "bits per symbol out of range";
+  if (p.states < 1 || p.states > 16) return "number of states out of range";
+  int order = 1 << p.bits_per_symbol;
+  std::array<std::array<bool, 16>, 16> step{};
+  for (int e = 0; e < p.states; ++e) {
+    for (int j = 0; j < order; ++j) {
+      const FloatBranch& b = p.table[e][j];
+      if (b.start >= p.states) return "start state out of range";
+      if (b.symbol >= order) return "symbol out of range";
+      for (int k = 0; k < j; ++k) {
+        if (p.table[e][k].start == b.start && p.table[e][k].symbol == b.symbol)
+          return "repeated branch into state " + std::to_string(e);
+      }
+      step[b.start][e] = true;
+    }
+  }
+
+  // every state reaches every other within four symbols
+  for (int s = 0; s < p.states; ++s) {
+    std::array<bool, 16> frontier{}, reach{};
+    frontier[s] = true;
+    for (int k = 0; k < 4; ++k) {
+      std::array<bool, 16> next{};
+      for (int a = 0; a < p.states; ++a)
+        if (frontier[a])
+          for (int e = 0; e < p.states; ++e)
+            if (step[a][e]) next[e] = true;
+      frontier = next;
+      for (int e = 0; e < p.states; ++e) reach[e] = reach[e] || next[e];
+    }
+    for (int e = 0; e < p.states; ++e)
+      if (!reach[e]) return "state " + std::to_string(s) + " does not reach " + std::to_string(e);
+  }
+  return "";
+}
+
+LoopSettings::LoopSettings(const std::string& path) : path_(path) {
+  std::ifstream in(path);
+  if (!in) throw std::runtime_error("cannot open loop file " + path);
+  std::string raw;
+  int number = 0;
+  while (std::getline(in, raw)) {
+    ++number;
+    std::string line = trim(raw);
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string key, value, extra;
+    if (!(fields >> key >> value) || (fields >> extra))
+      throw std::runtime_error(path + ":" + std::to_string(number) + ": unparsed line");
+    values_[key] = value;
+  }
+}
+
+std::string LoopSettings::text(const std::string& key) const {
+  auto it = values_.find(key);
+  if (it == values_.end()) throw std::runtime_error(path_ + ": missing key " + key);
+  return it->second;
+}
+
+double LoopSettings::number(const std::string& key) const {
+  std::string value = text(key);
+  size_t used = 0;
+  double result;
+  if (value.size() > 2 && value[0] == '0' && (value[1] == 'x' || value[1] == 'X'))
+    result = static_cast<double>(std::stoull(value, &used, 16));
+  else
+    result = std::stod(value, &used);
+  if (used != value.size()) throw std::runtime_error(path_ + ": bad value for " + key);
+  return result;
+}
+
+FloatConfig float_config(const LoopSettings& loop, int sps, const std::string& timing_bt,
+                         bool second_order, bool coherent) {
+  FloatConfig c;
+  c.coherent = coherent;
+  std::string suffix = "_sps" + std::to_string(sps);
+  c.sps = sps;
+  c.detect_mask = static_cast<unsigned>(loop.number("detect_mask"));
+  c.ted_mask = static_cast<unsigned>(loop.number("ted_mask"));
+  c.ped_mask = static_cast<unsigned>(loop.number("ped_mask"));
+  c.fdd_pulse = static_cast<int>(loop.number("fdd_pulse"));
+  c.monitor_pulse = static_cast<int>(loop.number("monitor_pulse"));
+  c.phase_second_order = second_order;
+
+  std::string timing_key = coherent ? "gamma_timing_bt" : "gamma_timing_nc_bt";
+  double timing = loop.number(timing_key + timing_bt + suffix) / 65536.0;
+  double freq = loop.number("gamma_freq_bt0.005" + suffix) / 4294967296.0;
+  double phase, phint = 0.0;
+  if (second_order) {
+    phase = loop.number("gamma_phase2_bt0.01") / 4294967296.0;
+    phint = loop.number("gamma_phint2_bt0.01") / 4294967296.0;
+  } else {
+    phase = loop.number("gamma_phase_bt0.01") / 4294967296.0;
+  }
+  c.timing_gain = {timing, timing};
+  c.freq_gain = {freq, freq};
+  c.phase_gain = {phase, phase};
+  c.phint_gain = {phint, phint};
+
+  c.lock_window = static_cast<int>(loop.number("lock_window"));
+  c.freq_threshold = loop.number("threshold_freq");
+  c.timing_threshold = loop.number("threshold_timing");
+  c.phase_threshold = loop.number("threshold_phase");
+  c.false_threshold = loop.number("threshold_false");
+  return c;
+}
+
+FloatModel::FloatModel(const FloatProfile& profile, const FloatConfig& config)
+    : profile_(profile),
+      config_(config),
+      order_(1 << profile.bits_per_symbol),
+      step_(config.sps / 4.0) {}
+
+void FloatModel::push(double i, double q) {
+  input_.emplace_back(i, q);
+  run_jobs();
+}
+
+int FloatModel::tilt(int64_t symbol) const {
+  int64_t low = ((symbol % 16) + 16) % 16;
+  return static_cast<int>((16 - (low * profile_.tilt_step) % 16) % 16);
+}
+
+Complex FloatModel::derotated(int64_t k) const {
+  if (k < 0) return {};
+  return derotated_[static_cast<size_t>(k)];
+}
+
+Complex FloatModel::line(int64_t k) const {
+  if (k < 0) return {};
+  return line_[static_cast<size_t>(k)];
+}
+
+void FloatModel::run_jobs() {
+  for (;;) {
+    uint64_t n = job_;
+    double delta = n >= 3 ? loop_[n - 3].delta : 0.0;
+    double position = n == 0 ? 0.0 : position_ + 4.0 * step_ + delta;
+    auto highest = static_cast<int64_t>(std::floor(position + 3.0 * step_)) + 2;
+    if (static_cast<int64_t>(input_.size()) <= highest) return;
+    run_job(position, highest);
+  }
+}
+
+FloatModel::Outputs FloatModel::filter(int64_t symbol) const {
+  Outputs out;
+  auto correlate = [&](int pulse, int offset) {
+    Complex acc{};
+    int64_t base = 4 * symbol + offset;
+    for (int t = 0; t < 20; ++t) acc += profile_.taps[pulse][t] * line(base + t);
+    return acc / 65536.0;
+  };
+  for (int p = 0; p < 4; ++p) {
+    out.ontime[p] = correlate(p, 0);
+    out.early[p] = correlate(p, -1);
+    out.late[p] = correlate(p, 1);
+  }
+  out.mid = correlate(config_.fdd_pulse, 2);
+  return out;
+}
+
+void FloatModel::run_job(double position, int64_t highest) {
+  const uint64_t n = job_;
+  const LoopOut applied = n >= 3 ? loop_[n - 3] : LoopOut{0.0, config_.freq_init, 0.0};
+
+  // timing estimate and slips
+  tau_ += applied.delta;
+  if (tau_ >= 2.0 * step_) {
+    tau_ -= 4.0 * step_;
+    ++slips_;
+  } else if (tau_ < -2.0 * step_) {
+    tau_ += 4.0 * step_;
+    ++slips_;
+  }
+
+  // derotation
+  for (int64_t k = highest_ + 1; k <= highest; ++k) {
+    double angle = 2.0 * kPi * (phi_ + applied.theta);
+    derotated_.push_back(input_[static_cast<size_t>(k)] * Complex(std::cos(angle), -std::sin(angle)));
+    phi_ = wrap_cycles(phi_ + applied.nu);
+  }
+  highest_ = highest;
+  position_ = position;
+
+  // farrow, cubic lagrange through y[b-1] .. y[b+2]
+  for (int j = 0; j < 4; ++j) {
+    double p = position + j * step_;
+    double base = std::floor(p);
+    double mu = p - base;
+    auto b = static_cast<int64_t>(base);
+    Complex xm = derotated(b - 1), x0 = derotated(b), x1 = derotated(b + 1), x2 = derotated(b + 2);
+    Complex d3 = -xm + 3.0 * x0 - 3.0 * x1 + x2;
+    Complex d2 = 3.0 * xm - 6.0 * x0 + 3.0 * x1;
+    Complex d1 = -2.0 * xm - 3.0 * x0 + 6.0 * x1 - x2;
+    Complex d0 = 6.0 * x0;
+    line_.push_back((((d3 * mu + d2) * mu + d1) * mu + d0) / 6.0);
+  }
+
+  bool errors_valid = false;
+  double e_ted = 0.0, e_ped = 0.0, e_fdd = 0.0, e_mon = 0.0;
+
+  if (n >= 5) {
+    const int64_t i = static_cast<int64_t>(n) - 5;
+    Outputs fresh = filter(i);
+
+    // add-compare-select
+    const int shift = tilt(i);
+    std::array<double, 16> metric{};
+    std::array<uint64_t, 16> survivor{};
+    std::array<int, 16> winner{};
+    std::array<Complex, 16> reference{};
+    std::array<Complex, 16> start_reference{};
+    for (int e = 0; e < profile_.states; ++e) {
+      double best = 0.0;
+      int w = -1;
+      Complex best_r{};
+      for (int j = 0; j < order_; ++j) {
+        const FloatBranch& br = profile_.table[e][j];
+        Complex y{};
+        for (int p = 0; p < 4; ++p)
+          if (config_.detect_mask >> p & 1) y += rotate(fresh.ontime[p], br.angle[p] + shift);
+        Complex r = y / 16.0;
+        double lam = config_.coherent ? y.real() : (std::conj(reference_[br.start]) * r).real() / 32768.0;
+        double cand = metric_[br.start] + lam;
+        if (w < 0 || cand > best) {
+          best = cand;
+          w = j;
+          best_r = r;
+        }
+      }
+      const FloatBranch& br = profile_.table[e][w];
+      metric[e] = best;
+      survivor[e] = (survivor_[br.start] << 2) | static_cast<uint64_t>(br.symbol);
+      winner[e] = w;
+      reference[e] = reference_[br.start] + (best_r - reference_[br.start]) / 8.0;
+      start_reference[e] = reference_[br.start];
+    }
+    int best_state = 0;
+    for (int e = 1; e < profile_.states; ++e)
+      if (metric[e] > metric[best_state]) best_state = e;
+
+    // depth-one branch of the best path, with the predecessor index before this update
+    int depth_state = profile_.table[best_state][winner[best_state]].start;
+    const FloatBranch& depth = profile_.table[depth_state][winner_[depth_state]];
+    std::array<int, 4> angle{};
+    for (int p = 0; p < 4; ++p) angle[p] = (depth.angle[p] + tilt(i - 1)) & 15;
+
+    Complex depth_reference = start_reference_[depth_state];
+
+    // keep metrics bounded, the shift does not change any comparison
+    double top = metric[best_state];
+    for (int e = 0; e < profile_.states; ++e) metric[e] -= top;
+    metric_ = metric;
+    survivor_ = survivor;
+    winner_ = winner;
+    reference_ = reference;
+    start_reference_ = start_reference;
+
+    if (i >= 31) decisions_.push_back({static_cast<uint64_t>(i - 31), static_cast<int>(survivor[best_state] >> 62 & 3)});
+
+    if (n >= 6) {
+      errors_valid = true;
+      Complex slope{};
+      for (int p = 0; p < 4; ++p) {
+        Complex dl = previous_.late[p] - previous_.early[p];
+        if (config_.ted_mask >> p & 1) slope += rotate(dl, angle[p]);
+        if (config_.coherent && (config_.ped_mask >> p & 1)) e_ped += rotate(previous_.ontime[p], angle[p]).imag();
+      }
+      e_ted = config_.coherent ? slope.real() : (std::conj(depth_reference) * slope).real() / 32768.0;
+      int f = config_.fdd_pulse;
+      Complex x0 = previous_.mid;
+      Complex d0 = fresh.early[f] - previous_.late[f];
+      Complex x1 = fresh.ontime[f];
+      Complex d1 = fresh.late[f] - fresh.early[f];
+      e_fdd = (std::conj(x0) * d0 + std::conj(x1) * d1).imag() / 65536.0;
+
+      int m = config_.monitor_pulse;
+      Complex dy = rotate(previous_.late[m] - previous_.early[m], angle[m]);
+      Complex y = rotate(previous_.ontime[m], angle[m]);
+      e_mon = (std::conj(monitor_ref_) * dy).real() / 65536.0;
+      monitor_ref_ += (y - monitor_ref_) / 8.0;
+    }
+    previous_ = fresh;
+  }
+
+  // lock monitor
+  const int state = lock_;
+  bool reseed = false;
+  if (holdoff_ > 0) {
+    --holdoff_;
+  } else if (errors_valid) {
+    sum_freq_ += e_fdd;
+    sum_timing_ += e_ted;
+    sum_phase_ += e_ped;
+    sum_monitor_ += e_mon;
+    if (++count_ >= config_.lock_window) {
+      bool false_lock = std::fabs(sum_monitor_) >= config_.false_threshold &&
+                        std::fabs(sum_timing_) < config_.timing_threshold;
+      bool timing_good = std::fabs(sum_timing_) < config_.timing_threshold;
+      bool phase_good = !config_.coherent || std::fabs(sum_phase_) < config_.phase_threshold;
+      if (lock_ == 0) {
+        if (std::fabs(sum_freq_) < config_.freq_threshold) lock_ = 1;
+      } else if (lock_ == 1) {
+        if (false_lock) {
+          reseed = true;
+        } else if (timing_good && phase_good) {
+          lock_ = 2;
+          ++lock_events_;
+        }
+      } else {
+        if (false_lock) {
+          reseed = true;
+          ++loss_events_;
+          lock_ = 1;
+        } else if (!timing_good || !phase_good) {
+          ++loss_events_;
+          lock_ = 1;
+        }
+      }
+      if (reseed) {
+        ++false_locks_;
+        holdoff_ = 8;
+      }
+      count_ = 0;
+      sum_freq_ = sum_timing_ = sum_phase_ = sum_monitor_ = 0.0;
+    }
+  }
+
+  // loop filters with the lock state before this update
+  LoopOut previous = n >= 1 ? loop_[n - 1] : LoopOut{0.0, config_.freq_init, 0.0};
+  LoopOut out{0.0, previous.nu, previous.theta};
+  if (errors_valid) {
+    int g = state == 2 ? 1 : 0;
+    out.delta = std::clamp(config_.timing_gain[g] * e_ted, -1.0, 1.0);
+    if (state == 0 || !config_.coherent)
+      out.nu = wrap_cycles(previous.nu + config_.freq_gain[g] * e_fdd + 0.5) - 0.5;
+    if (state != 0 && config_.coherent) {
+      double proportional = config_.phase_gain[g] * e_ped;
+      if (config_.phase_second_order) {
+        integrator_ += config_.phint_gain[g] * e_ped;
+        out.theta = wrap_cycles(previous.theta + proportional + integrator_);
+      } else {
+        out.theta = wrap_cycles(previous.theta + proportional);
+      }
+    }
+  }
+  if (reseed) out.delta += config_.reseed_jump;
+  loop_.push_back(out);
+
+  double theta = out.theta > 0.5 ? out.theta - 1.0 : out.theta;
+  traces_.push_back({n, tau_, out.nu * config_.sps, 2.0 * kPi * theta, lock_, errors_valid, e_ted, e_ped,
+                     e_fdd, e_mon});
+  ++job_;
+}
+
+}  // namespace pg

@@ -1,0 +1,319 @@
+#include <cmath>
+#include <cstdlib>
+#include <cstdio>
+#include <exception>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "cpm_modulator.h"
+#include "pg_float_model.h"
+
+using namespace pg;
+
+namespace {
+
+std::string cases_dir = "dv/tests/cases";
+int passed = 0;
+int failed = 0;
+
+struct Mode {
+  std::string name;
+  CpmSettings signal;
+  int bits_per_symbol;
+  int states;
+  int tilt_step;
+};
+
+std::vector<Mode> modes() {
+  std::vector<Mode> list;
+  CpmSettings gmsk;
+  gmsk.bits_per_symbol = 1;
+  gmsk.h = 0.5;
+  gmsk.pulse = FrequencyPulse::gaussian;
+  gmsk.length = 4;
+  gmsk.bt = 0.25;
+  list.push_back({"gmsk", gmsk, 1, 4, 4});
+
+  CpmSettings rc2;
+  rc2.bits_per_symbol = 2;
+  rc2.h = 0.25;
+  rc2.pulse = FrequencyPulse::rc;
+  rc2.length = 2;
+  list.push_back({"2rc_h14", rc2, 2, 4, 6});
+
+  CpmSettings rc3 = rc2;
+  rc3.h = 0.5;
+  rc3.length = 3;
+  list.push_back({"3rc_h12", rc3, 2, 8, 12});
+  return list;
+}
+
+void check(bool ok, const std::string& name, const std::string& detail) {
+  if (ok) {
+    ++passed;
+    std::printf("PASS %s %s\n", name.c_str(), detail.c_str());
+  } else {
+    ++failed;
+    std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
+  }
+}
+
+void run(const std::string& name, const std::function<void()>& body) {
+  try {
+    body();
+  } catch (const std::exception& e) {
+    check(false, name, std::string("exception: ") + e.what());
+  }
+}
+
+std::string profile_path(const std::string& mode) { return cases_dir + "/profile_" + mode + ".txt"; }
+std::string loop_path(const std::string& mode) { return cases_dir + "/loop_" + mode + ".txt"; }
+
+double qfunc(double x) { return 0.5 * std::erfc(x / std::sqrt(2.0)); }
+
+struct RunResult {
+  uint64_t compared = 0;
+  uint64_t errors = 0;
+  int lag = 0;
+};
+
+// best alignment of decisions against transmitted symbols over lags -2..2
+RunResult count_errors(const FloatModel& model, const CpmModulator& source, uint64_t first_symbol,
+                       int bits_per_symbol) {
+  RunResult best;
+  bool have = false;
+  const auto& sent = source.symbols();
+  for (int lag = -2; lag <= 2; ++lag) {
+    RunResult r;
+    r.lag = lag;
+    for (const auto& d : model.decisions()) {
+      if (d.symbol < first_symbol) continue;
+      int64_t k = static_cast<int64_t>(d.symbol) + lag;
+      if (k < 0 || k >= static_cast<int64_t>(sent.size())) continue;
+      int diff = d.value ^ sent[static_cast<size_t>(k)];
+      r.compared += bits_per_symbol;
+      r.errors += (diff & 1) + (diff >> 1 & 1);
+    }
+    if (!have || (r.compared && r.errors * best.compared < best.errors * r.compared)) {
+      best = r;
+      have = true;
+    }
+  }
+  return best;
+}
+
+void feed(FloatModel& model, CpmModulator& source, uint64_t samples) {
+  for (uint64_t k = 0; k < samples; ++k) {
+    IqSample s = source.next();
+    model.push(s.i, s.q);
+  }
+}
+
+FloatConfig open_loop(const LoopSettings& loop, int sps, bool coherent = true) {
+  FloatConfig c = float_config(loop, sps, "0.001", false, coherent);
+  c.timing_gain = {0.0, 0.0};
+  c.freq_gain = {0.0, 0.0};
+  c.phase_gain = {0.0, 0.0};
+  c.phint_gain = {0.0, 0.0};
+  return c;
+}
+
+void test_profiles() {
+  for (const Mode& m : modes()) {
+    run("profile_" + m.name, [&] {
+      FloatProfile p = load_float_profile(profile_path(m.name));
+      std::string problem = check_float_profile(p);
+      char detail[160];
+      std::snprintf(detail, sizeof detail, "bps %d states %d tilt %d %s", p.bits_per_symbol, p.states,
+                    p.tilt_step, problem.empty() ? "trellis ok" : problem.c_str());
+      check(problem.empty() && p.bits_per_symbol == m.bits_per_symbol && p.states == m.states &&
+                p.tilt_step == m.tilt_step,
+            "profile_" + m.name, detail);
+
+      LoopSettings loop(loop_path(m.name));
+      for (int sps : {4, 6, 8}) {
+        float_config(loop, sps, "0.001", false);
+        float_config(loop, sps, "0.005", true);
+        float_config(loop, sps, "0.001", false, false);
+      }
+      check(loop.number("bm_shift") >= 0 && loop.number("bm_shift") <= 15, "loop_" + m.name,
+            "keys present for sps 4, 6, 8");
+    });
+  }
+}
+
+void test_modulator() {
+  run("modulator", [&] {
+    CpmSettings s = modes()[0].signal;
+    s.seed = 7;
+    CpmModulator a(s), b(s);
+    bool same = true, on_circle = true;
+    for (int k = 0; k < 4000; ++k) {
+      IqSample x = a.next(), y = b.next();
+      same = same && x.i == y.i && x.q == y.q;
+      double r = std::hypot(x.i, x.q);
+      on_circle = on_circle && std::fabs(r - 8192.0) < 1.5;
+    }
+    check(same && on_circle, "modulator_noiseless", "repeatable, |r| = 8192");
+
+    // noise power against Es/N0 and samples per symbol
+    s.noise = true;
+    s.es_n0_db = 3.0;
+    s.sps = 0x6000;
+    CpmSettings clean = s;
+    clean.noise = false;
+    CpmModulator clean_source(clean);
+    CpmModulator noisy(s);
+    double power = 0.0;
+    const int count = 200000;
+    for (int k = 0; k < count; ++k) {
+      IqSample x = noisy.next(), c = clean_source.next();
+      double di = x.i - c.i, dq = x.q - c.q;
+      power += di * di + dq * dq;
+    }
+    power /= count;
+    double expected = 8192.0 * 8192.0 * 6.0 / std::pow(10.0, 0.3);
+    char detail[120];
+    std::snprintf(detail, sizeof detail, "noise power %.4g, expected %.4g", power, expected);
+    check(std::fabs(power / expected - 1.0) < 0.02, "modulator_noise", detail);
+  });
+}
+
+void test_noiseless() {
+  for (const Mode& m : modes()) {
+    std::vector<int> list = {4, -4};
+    if (m.name == "gmsk") list = {4, 6, 8, -4};
+    for (int entry : list) {
+      int sps = std::abs(entry);
+      bool coherent = entry > 0;
+      std::string name = std::string("noiseless_") + (coherent ? "" : "nc_") + m.name + "_sps" + std::to_string(sps);
+      run(name, [&] {
+        FloatProfile p = load_float_profile(profile_path(m.name));
+        LoopSettings loop(loop_path(m.name));
+        FloatModel model(p, open_loop(loop, sps, coherent));
+        CpmSettings s = m.signal;
+        s.sps = static_cast<uint16_t>(sps * 4096);
+        s.seed = 100 + sps;
+        CpmModulator source(s);
+        feed(model, source, static_cast<uint64_t>(sps) * 3000);
+        uint64_t errors = 0, compared = 0;
+        for (const auto& d : model.decisions()) {
+          if (d.symbol < 8) continue;
+          ++compared;
+          errors += d.value != source.symbols()[d.symbol];
+        }
+        char detail[120];
+        std::snprintf(detail, sizeof detail, "%llu symbols, %llu errors",
+                      static_cast<unsigned long long>(compared), static_cast<unsigned long long>(errors));
+        check(compared > 2500 && errors == 0, name, detail);
+      });
+    }
+  }
+}
+
+void test_ber() {
+  // coherent gmsk reference Pb = Q(sqrt(2 a Eb/N0)) with a = 0.68 for BT = 0.25; a pass
+  // needs the BER below the reference taken 1 dB lower and above the MSK bound
+  const double points[] = {6.0, 8.0, 9.5};
+  for (double es_n0 : points) {
+    char name[64];
+    std::snprintf(name, sizeof name, "ber_gmsk_%.1fdb", es_n0);
+    run(name, [&] {
+      FloatProfile p = load_float_profile(profile_path("gmsk"));
+      LoopSettings loop(loop_path("gmsk"));
+      FloatConfig c = float_config(loop, 4, "0.001", false);
+      c.freq_gain = {0.0, 0.0};
+      c.freq_threshold = 1e30;
+      FloatModel model(p, c);
+      CpmSettings s = modes()[0].signal;
+      s.noise = true;
+      s.es_n0_db = es_n0;
+      s.seed = 1000 + static_cast<uint64_t>(es_n0);
+      CpmModulator source(s);
+      const uint64_t symbols = es_n0 > 9.0 ? 300000 : 120000;
+      feed(model, source, 4 * symbols);
+      RunResult r = count_errors(model, source, 500, 1);
+      double ebn0 = std::pow(10.0, es_n0 / 10.0);
+      double reference = qfunc(std::sqrt(2.0 * 0.68 * ebn0));
+      double worse = qfunc(std::sqrt(2.0 * 0.68 * ebn0 * std::pow(10.0, -0.1)));
+      double msk = qfunc(std::sqrt(2.0 * ebn0));
+      double ber = static_cast<double>(r.errors) / static_cast<double>(r.compared);
+      char detail[200];
+      std::snprintf(detail, sizeof detail,
+                    "BER %.3e (%llu/%llu, lag %d), reference %.3e, limit %.3e (1 dB), MSK %.3e, lock %d",
+                    ber, static_cast<unsigned long long>(r.errors), static_cast<unsigned long long>(r.compared),
+                    r.lag, reference, worse, msk, model.lock_state());
+      check(r.lag == 0 && ber <= worse && ber >= msk, name, detail);
+    });
+  }
+}
+
+void test_acquisition() {
+  run("acquire_gmsk", [&] {
+    FloatProfile p = load_float_profile(profile_path("gmsk"));
+    LoopSettings loop(loop_path("gmsk"));
+    FloatConfig c = float_config(loop, 4, "0.005", true);
+    c.timing_gain[1] = loop.number("gamma_timing_bt0.001_sps4") / 65536.0;
+    c.phase_gain[0] = loop.number("gamma_phase2_bt0.05") / 4294967296.0;
+    c.phint_gain[0] = loop.number("gamma_phint2_bt0.05") / 4294967296.0;
+
+    Xoshiro256 offsets(2024);
+    const int runs = 20;
+    const uint64_t symbols = 6000;
+    const double offset = 0.25;
+    int frequency_ok = 0, acquired = 0;
+    std::string lock_list;
+    for (int k = 0; k < runs; ++k) {
+      CpmSettings s = modes()[0].signal;
+      s.noise = true;
+      s.es_n0_db = 10.0;
+      s.freq_offset = offset;
+      s.timing_offset = offsets.uniform() - 0.5;
+      s.phase_offset = 2.0 * 3.14159265358979 * offsets.uniform();
+      s.seed = 5000 + static_cast<uint64_t>(k);
+      CpmModulator source(s);
+      FloatModel model(p, c);
+      feed(model, source, 4 * symbols);
+
+      int64_t held_at = -1, locked_at = -1;
+      double held = 0.0;
+      for (const auto& t : model.traces()) {
+        if (held_at < 0 && t.lock >= 1) {
+          held_at = static_cast<int64_t>(t.job);
+          held = t.freq;
+        }
+        if (locked_at < 0 && t.lock == 2) locked_at = static_cast<int64_t>(t.job);
+      }
+      RunResult r = count_errors(model, source, symbols - 2000, 1);
+      double ber = r.compared ? static_cast<double>(r.errors) / static_cast<double>(r.compared) : 1.0;
+      bool frequency_good = held_at >= 0 && std::fabs(held - offset) < 0.05;
+      bool ok = frequency_good && model.lock_state() == 2 && ber < 1e-2;
+      frequency_ok += frequency_good;
+      acquired += ok;
+      std::printf("  run %2d: timing %+.3f, frequency held %.4f at %lld, lock at %lld, state %d, BER %.2e\n", k,
+                  s.timing_offset, held, static_cast<long long>(held_at), static_cast<long long>(locked_at),
+                  model.lock_state(), ber);
+      lock_list += " " + std::to_string(ok ? locked_at : -1);
+    }
+    char detail[300];
+    std::snprintf(detail, sizeof detail, "%d of %d within 0.05 cycles per symbol when held", frequency_ok, runs);
+    check(frequency_ok >= 16, "acquire_gmsk_frequency", detail);
+    std::snprintf(detail, sizeof detail, "%d of %d acquired (tracking, BER below 1e-2), symbols to lock:%s",
+                  acquired, runs, lock_list.c_str());
+    check(acquired > runs / 2, "acquire_gmsk", detail);
+  });
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc > 1) cases_dir = argv[1];
+  test_profiles();
+  test_modulator();
+  test_noiseless();
+  test_ber();
+  test_acquisition();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 && passed > 0 ? 0 : 1;
+}

@@ -1,0 +1,698 @@
+#!/usr/bin/env python3
+"""Generate the coefficient profiles and loop settings of the CPM demodulator."""
+
+import argparse
+import itertools
+import math
+import os
+import sys
+
+import numpy as np
+from scipy.special import erfc
+
+OVERSAMPLE = 64
+TAPS = 20
+AMPLITUDE = 8192.0
+SPS_LIST = (4, 6, 8)
+LOCK_WINDOW = 64
+
+MODES = {
+    "gmsk": dict(shape="gauss", length=4, bt=0.25, h=0.5, m=2,
+                 detect=(0, 1), ted=(0, 1), ped=(0, 1), fdd=0, monitor=0),
+    "2rc_h14": dict(shape="rc", length=2, h=0.25, m=4,
+                    detect=(0, 1, 2), ted=(0,), ped=(0,), fdd=0, monitor=0),
+    "3rc_h12": dict(shape="rc", length=3, h=0.5, m=4,
+                    detect=(0, 1, 2, 3), ted=(0, 1), ped=(0, 1), fdd=0, monitor=0),
+}
+
+LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3))
+
+
+# frequency pulse and phase response
+
+def gauss_antiderivative(u):
+    qu = 0.5 * erfc(u / math.sqrt(2.0))
+    return u * qu - np.exp(-0.5 * u * u) / math.sqrt(2.0 * math.pi)
+
+
+def make_phase_response(shape, length, bt=None):
+    if shape == "rec":
+        def q(t):
+            t = np.asarray(t, dtype=float)
+            return np.clip(t, 0.0, length) / (2.0 * length)
+        return q
+    if shape == "rc":
+        def q(t):
+            t = np.clip(np.asarray(t, dtype=float), 0.0, length)
+            return t / (2.0 * length) - np.sin(2.0 * math.pi * t / length) / (4.0 * math.pi)
+        return q
+    if shape == "gauss":
+        k = 2.0 * math.pi * bt / math.sqrt(math.log(2.0))
+        centre = length / 2.0
+
+        def raw(t):
+            # integral of the gaussian-filtered rectangle, before truncation
+            a = k * (t - centre - 0.5)
+            b = k * (t - centre + 0.5)
+            return (gauss_antiderivative(a) - gauss_antiderivative(b)) / (2.0 * k)
+
+        base = raw(0.0)
+        area = raw(float(length)) - base
+
+        def q(t):
+            t = np.clip(np.asarray(t, dtype=float), 0.0, length)
+            return 0.5 * (raw(t) - base) / area
+        return q
+    raise ValueError(shape)
+
+
+# pam components
+#
+# A component is a real pulse on the fine grid starting at t = 0 and a
+# pseudo-symbol exp(j pi (const + sum_k cum[k] * sum_{m<=i} gamma_k[m]
+# + sum_{k,d} win[k][d] * gamma_k[i-d])), where gamma_0 and gamma_1 are the
+# binary digits of the symbol mapped to +-1.
+
+class Component:
+    def __init__(self, pulse, cum, win, const):
+        self.pulse = np.asarray(pulse)
+        self.cum = tuple(cum)
+        self.win = np.array(win, dtype=float)
+        self.const = float(const)
+
+    def energy(self):
+        return float(np.sum(np.abs(self.pulse) ** 2)) / OVERSAMPLE
+
+    def duration(self):
+        nz = np.nonzero(np.abs(self.pulse) > 1e-9)[0]
+        if len(nz) == 0:
+            return 0
+        return int(math.ceil((nz[-1] + 1) / OVERSAMPLE - 1e-9))
+
+    def memory(self):
+        cols = np.nonzero(np.any(np.abs(self.win) > 1e-9, axis=0))[0]
+        return int(cols[-1]) + 1 if len(cols) else 1
+
+
+def fine_time(symbols):
+    return np.arange(symbols * OVERSAMPLE) / OVERSAMPLE
+
+
+def laurent_binary(q, length, h, digit, span):
+    """Laurent components of a binary cpm with index h on digit `digit`."""
+    t = fine_time(span)
+    comps = []
+    if abs(h - round(h)) < 1e-12:
+        # integer index, expand prod(cos + j gamma sin) directly
+        hi = round(h)
+
+        def sn(x):
+            return np.sin(2.0 * math.pi * hi * q(x)) * ((x >= 0) & (x < length))
+
+        def cs(x):
+            v = np.cos(2.0 * math.pi * hi * q(x))
+            return np.where(x < 0, 1.0, v)
+
+        sign_tail = math.cos(math.pi * hi)
+        for size in range(0, length + 1):
+            for subset in itertools.combinations(range(length), size):
+                if size and subset[0] != 0:
+                    continue
+                last = max(subset) if subset else 0
+                pulse = np.zeros_like(t)
+                for interval in range(0, length - last):
+                    if not subset and interval > 0:
+                        break
+                    sel = (t >= interval) & (t < interval + 1)
+                    tt = t[sel]
+                    v = np.full_like(tt, sign_tail ** (interval - length + 1) / sign_tail)
+                    for d in subset:
+                        v = v * sn(tt + d)
+                    for o in range(interval - length + 1, interval + 1):
+                        if -o not in subset:
+                            v = v * cs(tt - o)
+                    pulse[sel] = v
+                win = np.zeros((2, length + 2))
+                for d in subset:
+                    win[digit][d] = 0.5
+                cum = [0.0, 0.0]
+                cum[digit] = hi
+                comps.append(Component(pulse, cum, win, 0.0))
+        return comps
+
+    def s_fn(x):
+        x = np.asarray(x, dtype=float)
+        out = np.zeros_like(x)
+        a = (x >= 0) & (x < length)
+        b = (x >= length) & (x < 2 * length)
+        out[a] = np.sin(2.0 * math.pi * h * q(x[a]))
+        out[b] = np.sin(math.pi * h - 2.0 * math.pi * h * q(x[b] - length))
+        return out / math.sin(math.pi * h)
+
+    for k in range(2 ** (length - 1)):
+        beta = [(k >> (n - 1)) & 1 for n in range(1, length)]
+        pulse = s_fn(t)
+        for n in range(1, length):
+            pulse = pulse * s_fn(t + n + length * beta[n - 1])
+        win = np.zeros((2, length + 2))
+        for n in range(1, length):
+            win[digit][n] = -h * beta[n - 1]
+        cum = [0.0, 0.0]
+        cum[digit] = h
+        comps.append(Component(pulse, cum, win, 0.0))
+    return comps
+
+
+def shift_component(win, cum, delay):
+    """Pseudo-symbol of index i - delay, written at index i."""
+    width = win.shape[1]
+    out = np.zeros((2, width + delay))
+    out[:, delay:delay + width] = win
+    for k in range(2):
+        out[k, :delay] -= cum[k]
+    return out
+
+
+def canonical(comp):
+    win = comp.win.copy()
+    const = comp.const
+    floor = np.floor(win + 1e-9)
+    win = win - floor
+    win[np.abs(win) < 1e-9] = 0.0
+    const += float(np.sum(floor))
+    return win, const
+
+
+def merge(comps):
+    width = max(c.win.shape[1] for c in comps)
+    groups = {}
+    for c in comps:
+        win, const = canonical(c)
+        padded = np.zeros((2, width))
+        padded[:, :win.shape[1]] = win
+        key = tuple(np.round(padded.flatten() * 1e6).astype(int))
+        pulse = c.pulse * np.exp(1j * math.pi * const)
+        if key in groups:
+            groups[key][1] = groups[key][1] + pulse
+        else:
+            groups[key] = [padded, pulse, c.cum]
+    merged = []
+    for padded, pulse, cum in groups.values():
+        if np.max(np.abs(pulse)) < 1e-9:
+            continue
+        peak = pulse[np.argmax(np.abs(pulse))]
+        rotation = peak / abs(peak)
+        real_pulse = pulse / rotation
+        if np.max(np.abs(real_pulse.imag)) > 1e-9 * np.max(np.abs(real_pulse)):
+            raise RuntimeError("merged pulse is not real")
+        merged.append(Component(real_pulse.real, cum, padded,
+                                math.atan2(rotation.imag, rotation.real) / math.pi))
+    return merged
+
+
+def pam_components(mode):
+    q = make_phase_response(mode["shape"], mode["length"], mode.get("bt"))
+    length, h = mode["length"], mode["h"]
+    span = 2 * length + 2
+    if mode["m"] == 2:
+        comps = laurent_binary(q, length, h, 0, span)
+        return q, sorted(merge(comps), key=lambda c: -c.energy())
+    first = laurent_binary(q, length, h, 0, span)
+    second = laurent_binary(q, length, 2 * h, 1, span)
+    products = []
+    for a in first:
+        for b in second:
+            for delay in range(-span, span):
+                if delay >= 0:
+                    pb = np.zeros_like(b.pulse)
+                    pb[:len(pb) - delay * OVERSAMPLE] = b.pulse[delay * OVERSAMPLE:]
+                    pulse = a.pulse * pb
+                    wa = a.win
+                    wb = shift_component(b.win, b.cum, delay)
+                else:
+                    pa = np.zeros_like(a.pulse)
+                    pa[:len(pa) + delay * OVERSAMPLE] = a.pulse[-delay * OVERSAMPLE:]
+                    pulse = pa * b.pulse
+                    wa = shift_component(a.win, a.cum, -delay)
+                    wb = b.win
+                if np.max(np.abs(pulse)) < 1e-12:
+                    continue
+                width = max(wa.shape[1], wb.shape[1])
+                win = np.zeros((2, width))
+                win[:, :wa.shape[1]] += wa
+                win[:, :wb.shape[1]] += wb
+                cum = (a.cum[0] + b.cum[0], a.cum[1] + b.cum[1])
+                products.append(Component(pulse, cum, win, a.const + b.const))
+    return q, sorted(merge(products), key=lambda c: -c.energy())
+
+
+# reference modulator and pam reconstruction
+
+def symbol_digits(u, m):
+    if m == 2:
+        return [2 * u - 1, np.zeros_like(u)]
+    return [2 * (u & 1) - 1, 2 * (u >> 1) - 1]
+
+
+def direct_signal(q, h, m, u, t):
+    alpha = 2 * u - (m - 1)
+    phase = np.zeros_like(t)
+    for i, a in enumerate(alpha):
+        phase += 2.0 * math.pi * h * a * q(t - i)
+    return np.exp(1j * phase)
+
+
+def pseudo_symbols(comp, u, m):
+    gam = symbol_digits(u, m)
+    n = len(u)
+    angle = np.full(n, comp.const)
+    for k in range(2):
+        angle += comp.cum[k] * np.cumsum(gam[k])
+        for d in range(comp.win.shape[1]):
+            if comp.win[k][d] == 0.0:
+                continue
+            shifted = np.zeros(n)
+            shifted[d:] = gam[k][:n - d] if d else gam[k]
+            valid = np.arange(n) >= d
+            angle += np.where(valid, comp.win[k][d] * shifted, 0.0)
+    return np.exp(1j * math.pi * angle)
+
+
+def pam_signal(comps, u, m, t):
+    out = np.zeros(len(t), dtype=complex)
+    for c in comps:
+        b = pseudo_symbols(c, u, m)
+        for i in range(len(u)):
+            k = np.round((t - i) * OVERSAMPLE).astype(int)
+            ok = (k >= 0) & (k < len(c.pulse))
+            out[ok] += b[i] * c.pulse[k[ok]]
+    return out
+
+
+# tilted-phase trellis
+
+def table_angles(comp, mode):
+    """Angle of a pulse as a function of (phase sum, recent symbols)."""
+    h, m = mode["h"], mode["m"]
+    tilt = round(8 * h * (m - 1))
+    base = 8.0 * comp.const - tilt - 8.0 * float(np.sum(comp.win))
+    coeff = 16.0 * comp.win
+    return base, coeff, tilt
+
+
+def build_trellis(comps, mode):
+    h, m = mode["h"], mode["m"]
+    detect = mode["detect"]
+    memory = max(comps[p].memory() for p in detect)
+    step = round(16 * h)
+    if abs(16 * h - step) > 1e-9:
+        raise RuntimeError("modulation index is not on the pi/8 grid")
+    phases = 16 // math.gcd(16, step)
+    states = phases * m ** (memory - 1)
+    if states > 16:
+        raise RuntimeError("trellis needs %d states" % states)
+    table = []
+    for e in range(states):
+        phase_e = e % phases
+        digits_e = [(e // phases // m ** k) % m for k in range(memory - 1)]
+        row = []
+        for j in range(m):
+            if memory == 1:
+                u = j
+                recent = [u]
+                phase_s = (phase_e - j) % phases
+                start = phase_s
+                total = phase_e
+            else:
+                u = digits_e[0]
+                digits_s = digits_e[1:] + [j]
+                phase_s = (phase_e - j) % phases
+                start = phase_s + phases * sum(d * m ** k for k, d in enumerate(digits_s))
+                recent = [u] + digits_s
+                total = phase_s + sum(digits_s) + u
+            angles = []
+            for p in range(4):
+                comp = comps[p]
+                base, coeff, tilt = table_angles(comp, mode)
+                if p in detect or comp.memory() <= memory:
+                    value = base + step * total
+                    for d in range(coeff.shape[1]):
+                        if d >= len(recent):
+                            if np.any(coeff[:, d] != 0):
+                                raise RuntimeError("pulse memory exceeds trellis")
+                            continue
+                        sym = recent[d]
+                        bits = (sym & 1, sym >> 1)
+                        value += coeff[0][d] * bits[0] + coeff[1][d] * bits[1]
+                    if abs(value - round(value)) > 1e-6:
+                        raise RuntimeError("angle not on the pi/8 grid")
+                    angles.append(int(round(value)) % 16)
+                else:
+                    angles.append(0)
+            row.append((start, u, angles))
+        table.append(row)
+    return dict(states=states, memory=memory, phases=phases, tilt=round(8 * h * (m - 1)),
+                bps=1 if m == 2 else 2, table=table)
+
+
+def check_trellis(trellis, m):
+    states, table = trellis["states"], trellis["table"]
+    for e in range(states):
+        if len(table[e]) != m:
+            raise RuntimeError("state %d has %d predecessors" % (e, len(table[e])))
+        pairs = {(s, u) for s, u, _ in table[e]}
+        if len(pairs) != m:
+            raise RuntimeError("state %d has repeated branches" % e)
+    successors = {s: set() for s in range(states)}
+    for e in range(states):
+        for s, _, _ in table[e]:
+            successors[s].add(e)
+    for s in range(states):
+        reach = set()
+        frontier = {s}
+        for _ in range(4):
+            frontier = set().union(*(successors[x] for x in frontier))
+            reach |= frontier
+        if len(reach) != states:
+            raise RuntimeError("state %d does not reach every state in four symbols" % s)
+
+
+# quantisation
+
+def quantise_taps(comps):
+    samples = [c.pulse[::OVERSAMPLE // 4][:TAPS] for c in comps[:4]]
+    for c in comps[:4]:
+        if c.duration() > 5:
+            raise RuntimeError("pulse longer than five symbols")
+    peak = max(np.max(np.abs(s)) for s in samples)
+    scale = 32767.0 / peak
+    taps = [np.round(s * scale).astype(int) for s in samples]
+    return taps, scale
+
+
+def profile_words(trellis, taps):
+    words = []
+    header = trellis["bps"] | (trellis["states"] << 2) | (trellis["tilt"] << 8)
+    words.append((0x000, header))
+    for p in range(4):
+        for t in range(0, TAPS, 2):
+            lo = int(taps[p][t]) & 0xFFFF
+            hi = int(taps[p][t + 1]) & 0xFFFF
+            words.append((4 * (1 + 10 * p + t // 2), lo | (hi << 16)))
+    for e in range(16):
+        for j in range(4):
+            if e < trellis["states"] and j < len(trellis["table"][e]):
+                s, u, angles = trellis["table"][e][j]
+                word = s | (u << 4)
+                for p in range(4):
+                    word |= angles[p] << (8 + 4 * p)
+            else:
+                word = 0
+            words.append((4 * (64 + 4 * e + j), word))
+    return words
+
+
+# double-precision receiver pieces used by the checks
+
+def filter_outputs(taps, line, symbols, offset):
+    out = np.zeros((len(taps), symbols), dtype=complex)
+    for p, g in enumerate(taps):
+        for i in range(symbols):
+            start = 4 * i + offset
+            seg = np.zeros(TAPS, dtype=complex)
+            lo = max(start, 0)
+            hi = min(start + TAPS, len(line))
+            if hi > lo:
+                seg[lo - start:hi - start] = line[lo:hi]
+            out[p, i] = np.dot(g, seg) / 65536.0
+    return out
+
+
+def rot(v, angle):
+    return v * np.exp(-1j * math.pi * angle / 8.0)
+
+
+def viterbi(trellis, ontime, detect, depth=31):
+    states, table, tilt = trellis["states"], trellis["table"], trellis["tilt"]
+    symbols = ontime.shape[1]
+    metric = np.zeros(states)
+    survivor = [[] for _ in range(states)]
+    for i in range(symbols):
+        shift = (-(i % 16) * tilt) % 16
+        new_metric = np.empty(states)
+        new_surv = []
+        for e in range(states):
+            best = None
+            for j, (s, u, angles) in enumerate(table[e]):
+                lam = sum(rot(ontime[p, i], (angles[p] + shift) % 16).real for p in detect)
+                cand = metric[s] + lam
+                if best is None or cand > best[0]:
+                    best = (cand, s, u)
+            new_metric[e] = best[0]
+            new_surv.append(survivor[best[1]] + [best[2]])
+        metric = new_metric
+        survivor = new_surv
+    return survivor[int(np.argmax(metric))]
+
+
+def true_angles(comp, mode, u):
+    b = pseudo_symbols(comp, u, mode["m"])
+    return np.angle(b) * 8.0 / math.pi
+
+
+def modulate(q, mode, u, offset_quarters=0.0, phase=0.0, freq=0.0, lead=0):
+    """Filter-line samples at 4 per symbol; symbol 0 starts at sample 0."""
+    n = len(u)
+    k = np.arange(4 * (n + 6))
+    t = (k - offset_quarters) / 4.0
+    padded = np.concatenate([u, np.zeros(8, dtype=int)])
+    s = direct_signal(q, mode["h"], mode["m"], padded[:n], t)
+    s = s * np.exp(1j * (phase + 2.0 * math.pi * freq * t))
+    return AMPLITUDE * s
+
+
+# checks and slopes
+
+def check_pam(q, comps, mode, rng):
+    u = rng.integers(0, mode["m"], 40)
+    t = np.arange(12 * OVERSAMPLE, 28 * OVERSAMPLE) / OVERSAMPLE
+    ref = direct_signal(q, mode["h"], mode["m"], u, t)
+    rec = pam_signal(comps, u, mode["m"], t)
+    return float(np.max(np.abs(ref - rec)))
+
+
+def detector_errors(taps, trellis, comps, mode, line, u, symbols):
+    ontime = filter_outputs(taps, line, symbols, 0)
+    early = filter_outputs(taps, line, symbols, -1)
+    late = filter_outputs(taps, line, symbols, 1)
+    mid = filter_outputs(taps, line, symbols, 2)
+    tilt = trellis["tilt"]
+    angles = [true_angles(comps[p], mode, u[:symbols]) for p in range(4)]
+    ted, ped, fdd, mon, ted_nc = [], [], [], [], []
+    qref = 0.0 + 0.0j
+    qpath = 0.0 + 0.0j
+    f = mode["fdd"]
+    mp = mode["monitor"]
+    for i in range(1, symbols):
+        ia = i - 1
+        dl = late[:, ia] - early[:, ia]
+        a = [angles[p][ia] for p in range(4)]
+        ted.append(sum(rot(dl[p], a[p]).real for p in mode["ted"]))
+        ped.append(sum(rot(ontime[p, ia], a[p]).imag for p in mode["ped"]))
+        x0 = mid[f, ia]
+        d0 = early[f, i] - late[f, ia]
+        x1 = ontime[f, i]
+        d1 = late[f, i] - early[f, i]
+        fdd.append((np.conj(x0) * d0 + np.conj(x1) * d1).imag / 65536.0)
+        dy = rot(dl[mp], a[mp])
+        y = rot(ontime[mp, ia], a[mp])
+        mon.append((np.conj(qref) * dy).real / 65536.0)
+        qref = qref + (y - qref) / 8.0
+        # noncoherent ted with the start-state reference along the true path
+        dy_nc = sum(rot(dl[p], a[p]) for p in mode["ted"])
+        ted_nc.append((np.conj(qpath) * dy_nc).real / 32768.0)
+        r = sum(rot(ontime[p, ia], a[p]) for p in mode["detect"]) / 16.0
+        qpath = qpath + (r - qpath) / 8.0
+    return [np.array(x) for x in (ted, ped, fdd, mon, ted_nc)]
+
+
+def slopes(q, taps, trellis, comps, mode, rng):
+    symbols = 400
+    u = rng.integers(0, mode["m"], symbols + 8)
+    skip = 40
+    step = 0.05
+
+    def mean_errors(**kw):
+        line = modulate(q, mode, u, **kw)
+        e = detector_errors(taps, trellis, comps, mode, line, u, symbols)
+        return [float(np.mean(x[skip:])) for x in e]
+
+    plus = mean_errors(offset_quarters=step)
+    minus = mean_errors(offset_quarters=-step)
+    ted_quarter = (plus[0] - minus[0]) / (2 * step)
+    mon_quarter = (plus[3] - minus[3]) / (2 * step)
+    nc_quarter = (plus[4] - minus[4]) / (2 * step)
+    dphi = 0.02
+    plus = mean_errors(phase=dphi)
+    minus = mean_errors(phase=-dphi)
+    ped = (plus[1] - minus[1]) / (2 * dphi)
+    dnu = 0.01
+    plus = mean_errors(freq=dnu)
+    minus = mean_errors(freq=-dnu)
+    fdd = (plus[2] - minus[2]) / (2 * dnu)
+    return ted_quarter, mon_quarter, nc_quarter, ped, fdd
+
+
+def gain_register(value):
+    if value <= 0:
+        raise RuntimeError("gain must be positive")
+    shift = 0
+    while shift < 31 and value * 2 ** (shift + 1) <= 65535:
+        shift += 1
+    mantissa = int(round(value * 2 ** shift))
+    if mantissa > 65535 or mantissa == 0:
+        raise RuntimeError("gain %g out of range" % value)
+    return mantissa, shift, mantissa / 2 ** shift
+
+
+def second_order(bandwidth, zeta=1.0 / math.sqrt(2.0)):
+    theta = bandwidth / (zeta + 0.25 / zeta)
+    den = 1.0 + 2.0 * zeta * theta + theta * theta
+    return 4.0 * zeta * theta / den, 4.0 * theta * theta / den
+
+
+def noiseless_check(q, taps, trellis, mode, rng):
+    symbols = 600
+    u = rng.integers(0, mode["m"], symbols + 8)
+    line = modulate(q, mode, u)
+    ontime = filter_outputs(taps, line, symbols, 0)
+    decided = np.array(viterbi(trellis, ontime, mode["detect"]))
+    errors = int(np.sum(decided[8:symbols - 40] != u[8:symbols - 40]))
+    lam = 0.0
+    for i in range(symbols):
+        lam = max(lam, sum(abs(ontime[p, i]) for p in mode["detect"]))
+    return errors, lam
+
+
+def write_profile(path, words, name):
+    with open(path, "w") as f:
+        f.write("# generated by scripts/gen_coefficients.py, mode %s\n" % name)
+        for offset, data in words:
+            f.write("%03x %08x\n" % (offset, data))
+
+
+def mask(pulses):
+    return sum(1 << p for p in pulses)
+
+
+def build_mode(name, outdir, log):
+    mode = MODES[name]
+    rng = np.random.default_rng(12345)
+    q, comps = pam_components(mode)
+    error = check_pam(q, comps, mode, rng)
+    if error > 1e-6:
+        raise RuntimeError("%s: pam expansion error %.3g" % (name, error))
+    energies = [c.energy() for c in comps]
+    total = sum(energies)
+    cums = {c.cum for c in comps}
+    if len(cums) != 1:
+        raise RuntimeError("%s: components disagree on the phase term" % name)
+    trellis = build_trellis(comps, mode)
+    check_trellis(trellis, mode["m"])
+    taps, scale = quantise_taps(comps)
+    words = profile_words(trellis, taps)
+    errors, lam = noiseless_check(q, taps, trellis, mode, rng)
+    if errors:
+        raise RuntimeError("%s: %d errors on noiseless data" % (name, errors))
+    ted_q, mon_q, nc_q, ped, fdd = slopes(q, taps, trellis, comps, mode, rng)
+    if min(ted_q, mon_q, nc_q, ped, fdd) <= 0:
+        raise RuntimeError("%s: detector slope is not positive" % name)
+
+    log.write("%s: %d components, energy share of four kept %s\n" % (
+        name, len(comps), " ".join("%.4f" % (e / total) for e in energies[:4])))
+    log.write("  durations %s, memory %s, %d states, tilt %d, pam error %.2e\n" % (
+        [c.duration() for c in comps[:4]], [c.memory() for c in comps[:4]],
+        trellis["states"], trellis["tilt"], error))
+
+    bm_shift = 0
+    while bm_shift < 15 and lam / 2 ** bm_shift > 2047:
+        bm_shift += 1
+
+    lines = []
+    lines.append("# generated by scripts/gen_coefficients.py, mode %s" % name)
+    lines.append("# keys: mask and pulse fields as in CTRL; kp_* detector slopes at |r| = %d "
+                 "in error units per input sample (ted, monitor, ted_nc of the noncoherent build), per radian (ped) and per "
+                 "cycle per symbol (fdd); gamma_* step sizes in loop units per error unit; "
+                 "gain_* register values (mantissa 15:0, shift 20:16); threshold_* for a "
+                 "window of lock_window symbols" % AMPLITUDE)
+    lines.append("amplitude %d" % AMPLITUDE)
+    lines.append("tap_scale %.6f" % scale)
+    lines.append("detect_mask 0x%x" % mask(mode["detect"]))
+    lines.append("ted_mask 0x%x" % mask(mode["ted"]))
+    lines.append("ped_mask 0x%x" % mask(mode["ped"]))
+    lines.append("fdd_pulse %d" % mode["fdd"])
+    lines.append("monitor_pulse %d" % mode["monitor"])
+    lines.append("bm_shift %d" % bm_shift)
+    nc_shift = 0
+    while nc_shift < 15 and (lam / 16.0) ** 2 / 2 ** (15 + nc_shift) > 2047:
+        nc_shift += 1
+    lines.append("bm_shift_nc %d" % nc_shift)
+    lines.append("lock_window %d" % LOCK_WINDOW)
+    lines.append("kp_ped %.6g" % ped)
+    lines.append("kp_fdd %.6g" % fdd)
+    for sps in SPS_LIST:
+        lines.append("kp_ted_sps%d %.6g" % (sps, ted_q * 4.0 / sps))
+        lines.append("kp_monitor_sps%d %.6g" % (sps, mon_q * 4.0 / sps))
+        lines.append("kp_ted_nc_sps%d %.6g" % (sps, nc_q * 4.0 / sps))
+
+    def put_gain(key, value):
+        mantissa, shift, actual = gain_register(value)
+        lines.append("gamma_%s %.9g" % (key, value))
+        lines.append("gain_%s 0x%08x" % (key, mantissa | (shift << 16)))
+        if abs(actual / value - 1.0) > 0.01:
+            raise RuntimeError("gain %s quantised badly" % key)
+
+    for sps in SPS_LIST:
+        kp = ted_q * 4.0 / sps
+        for bw in LOOP_BANDWIDTHS["timing"]:
+            put_gain("timing_bt%g_sps%d" % (bw, sps), 4.0 * bw / kp * 65536.0)
+            put_gain("timing_nc_bt%g_sps%d" % (bw, sps), 4.0 * bw / (nc_q * 4.0 / sps) * 65536.0)
+        for bw in LOOP_BANDWIDTHS["freq"]:
+            put_gain("freq_bt%g_sps%d" % (bw, sps), 4.0 * bw / fdd * 2.0 ** 32 / sps)
+    for bw in LOOP_BANDWIDTHS["phase"]:
+        cycles = 2.0 ** 32 / (2.0 * math.pi)
+        put_gain("phase_bt%g" % bw, 4.0 * bw / ped * cycles)
+        k1, k2 = second_order(bw)
+        put_gain("phase2_bt%g" % bw, k1 / ped * cycles)
+        put_gain("phint2_bt%g" % bw, k2 / ped * cycles)
+
+    # lock thresholds over one window: mean residual frequency below 0.005
+    # cycles per symbol, timing within 0.1 symbol, phase within 0.25 rad
+    window = LOCK_WINDOW
+    lines.append("threshold_freq %d" % int(fdd * 0.005 * window))
+    lines.append("threshold_timing %d" % int(ted_q * 4.0 * 0.1 * window))
+    lines.append("threshold_phase %d" % int(ped * 0.25 * window))
+    lines.append("threshold_false %d" % 0xFFFFFFFF)
+
+    write_profile(os.path.join(outdir, "profile_%s.txt" % name), words, name)
+    with open(os.path.join(outdir, "loop_%s.txt" % name), "w") as f:
+        f.write("\n".join(lines) + "\n")
+    log.write("  noiseless errors 0, peak metric %.0f, bm_shift %d\n" % (lam, bm_shift))
+    log.write("  kp ted %.4g per quarter symbol, ped %.4g, fdd %.4g, monitor %.4g, "
+              "noncoherent ted %.4g\n" % (ted_q, ped, fdd, mon_q, nc_q))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", default=os.path.join(
+        os.path.dirname(os.path.abspath(__file__)), "..", "dv", "tests", "cases"))
+    parser.add_argument("modes", nargs="*", default=list(MODES))
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for name in args.modes:
+        build_mode(name, args.out, sys.stdout)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
