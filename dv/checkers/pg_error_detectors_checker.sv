@@ -1,0 +1,87 @@
+module pg_error_detectors_checker
+  import pg_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH   = 16,
+    parameter int unsigned QUEUE_COUNT_W = 5
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     mf_bmu_valid,
+    input job_t                     mf_bmu_job,
+    input logic                     vit_det_valid,
+    input job_t                     vit_det_job,
+    input logic [QUEUE_COUNT_W-1:0] queue_count,
+    input job_t                     queue_head_job,
+    input logic                     det_loop_valid,
+    input job_t                     det_loop_job,
+    input logic                     det_loop_errors_valid
+);
+
+  // queue bounds
+  queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(mf_bmu_valid && !vit_det_valid && (queue_count == QUEUE_COUNT_W'(QUEUE_DEPTH))));
+
+  queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(vit_det_valid && (queue_count == '0)));
+
+  // the popped entry belongs to the arriving job
+  queue_job_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vit_det_valid |-> (queue_head_job.channel == vit_det_job.channel)
+                      && (queue_head_job.index == vit_det_job.index));
+
+  // one job per slot
+  mf_one_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mf_bmu_valid |=> !mf_bmu_valid ##1 !mf_bmu_valid ##1 !mf_bmu_valid);
+
+  vit_one_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vit_det_valid |=> !vit_det_valid ##1 !vit_det_valid ##1 !vit_det_valid);
+
+  errors_valid_from_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_loop_valid
+      |-> (det_loop_errors_valid == (det_loop_job.index >= job_index_t'(FIRST_ERROR_JOB))));
+
+  // no job pushed twice
+  job_t last_job;
+  logic last_job_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_job_valid <= 1'b0;
+    end else if (mf_bmu_valid) begin
+      last_job_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mf_bmu_valid) begin
+      last_job <= mf_bmu_job;
+    end
+  end
+
+  push_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mf_bmu_valid && last_job_valid) |-> (mf_bmu_job != last_job));
+
+endmodule
+
+bind pg_error_detectors pg_error_detectors_checker #(
+    .QUEUE_DEPTH  (QUEUE_DEPTH),
+    .QUEUE_COUNT_W(QUEUE_COUNT_W)
+) u_error_detectors_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mf_bmu_valid         (mf_bmu_valid),
+    .mf_bmu_job           (mf_bmu_job),
+    .vit_det_valid        (vit_det_valid),
+    .vit_det_job          (vit_det_job),
+    .queue_count          (queue_count),
+    .queue_head_job       (head_entry.job),
+    .det_loop_valid       (det_loop_valid),
+    .det_loop_job         (det_loop_job),
+    .det_loop_errors_valid(det_loop_errors_valid)
+);

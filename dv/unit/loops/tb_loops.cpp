@@ -1,0 +1,1202 @@
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_loops.h"
+#include "verilated.h"
+
+#ifndef COHERENT_BUILD
+#define COHERENT_BUILD 1
+#endif
+
+namespace {
+
+constexpr bool kCoherent = COHERENT_BUILD != 0;
+constexpr int kChannels = 16;
+constexpr int kPulses = 4;
+constexpr int kCfgBits = 438;
+
+// specification operators
+
+int64_t rnd(int64_t x, int s) { return s == 0 ? x : (x + (int64_t(1) << (s - 1))) >> s; }
+
+int64_t sat(int64_t x, int w) {
+  const int64_t hi = (int64_t(1) << (w - 1)) - 1;
+  const int64_t lo = -(int64_t(1) << (w - 1));
+  return x > hi ? hi : (x < lo ? lo : x);
+}
+
+int64_t clampv(int64_t x, int64_t lo, int64_t hi) { return x > hi ? hi : (x < lo ? lo : x); }
+
+int64_t sext(uint64_t x, int w) {
+  const uint64_t m = (w == 64) ? ~uint64_t(0) : ((uint64_t(1) << w) - 1);
+  x &= m;
+  if (w < 64 && (x >> (w - 1)) & 1) return int64_t(x | ~m);
+  return int64_t(x);
+}
+
+const int64_t kCos[8] = {16384, 15137, 11585, 6270, 0, -6270, -11585, -15137};
+const int64_t kSin[8] = {0, 6270, 11585, 15137, 16384, 15137, 11585, 6270};
+
+int64_t proj(int64_t vi, int64_t vq, unsigned a) {
+  a &= 15;
+  if (a >= 8) return -proj(vi, vq, a - 8);
+  return rnd(vi * kCos[a] + vq * kSin[a], 14);
+}
+
+struct Gain {
+  unsigned mant = 0;
+  unsigned shift = 0;
+};
+
+int64_t gain(int64_t e, const Gain &g) { return sat(rnd(e * int64_t(g.mant), int(g.shift)), 32); }
+
+struct Cfg {
+  bool enable = true;
+  unsigned profile = 0, detect_mask = 1, ted_mask = 1, ped_mask = 1, fdd_pulse = 0, monitor_pulse = 0;
+  bool second_order = false;
+  unsigned bm_shift = 0, symrate = 1000, sps = 0x4000;
+  uint32_t freq_init = 0;
+  Gain timing[2], freq[2], phase[2], phase_int[2];  // [0] acquisition, [1] tracking
+  unsigned window = 64;
+  uint32_t freq_th = 0, timing_th = 0, phase_th = 0, false_th = 0xffffffffu;
+  unsigned jump = 0;
+  bool probe_enable = false;
+  unsigned probe_select = 0, probe_length = 0;
+
+  uint64_t key() const {
+    return (uint64_t(enable) << 63) ^ (uint64_t(profile) << 56) ^ (uint64_t(detect_mask) << 52) ^
+           (uint64_t(ted_mask) << 48) ^ (uint64_t(ped_mask) << 44) ^ (uint64_t(fdd_pulse) << 40) ^
+           (uint64_t(monitor_pulse) << 36) ^ (uint64_t(symrate) << 16) ^ uint64_t(sps);
+  }
+};
+
+struct Cx {
+  int64_t i = 0, q = 0;
+};
+
+struct MfOut {
+  std::array<Cx, kPulses> ontime, early, late;
+  Cx mid;
+};
+
+struct Apply {
+  int64_t delta = 0;
+  uint32_t freq = 0, phase = 0;
+  bool operator==(const Apply &o) const { return delta == o.delta && freq == o.freq && phase == o.phase; }
+};
+
+// bit packing into Verilator wide words
+
+void put_bits(uint32_t *w, int lsb, int width, uint64_t v) {
+  for (int b = 0; b < width; b++) {
+    const int pos = lsb + b;
+    const uint32_t bit = (v >> b) & 1;
+    w[pos / 32] = (w[pos / 32] & ~(1u << (pos % 32))) | (bit << (pos % 32));
+  }
+}
+
+uint64_t get_bits(const uint32_t *w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int b = 0; b < width; b++) {
+    const int pos = lsb + b;
+    v |= uint64_t((w[pos / 32] >> (pos % 32)) & 1) << b;
+  }
+  return v;
+}
+
+void pack_cfg(uint32_t *w, const Cfg &c) {
+  int pos = kCfgBits;
+  auto field = [&](uint64_t v, int width) {
+    pos -= width;
+    put_bits(w, pos, width, v);
+  };
+  field(c.enable, 1);
+  field(c.profile, 2);
+  field(c.detect_mask, 4);
+  field(c.ted_mask, 4);
+  field(c.ped_mask, 4);
+  field(c.fdd_pulse, 2);
+  field(c.monitor_pulse, 2);
+  field(c.second_order, 1);
+  field(c.bm_shift, 4);
+  field(c.symrate, 16);
+  field(c.sps, 16);
+  field(c.freq_init, 32);
+  for (const Gain *pair : {c.timing, c.freq, c.phase, c.phase_int}) {
+    for (int k = 0; k < 2; k++) {
+      field(pair[k].shift, 5);
+      field(pair[k].mant, 16);
+    }
+  }
+  field(c.window, 16);
+  field(c.freq_th, 32);
+  field(c.timing_th, 32);
+  field(c.phase_th, 32);
+  field(c.false_th, 32);
+  field(c.jump, 19);
+  field(c.probe_enable, 1);
+  field(c.probe_select, 2);
+  field(c.probe_length, 16);
+  if (pos != 0) {
+    std::fprintf(stderr, "configuration packing is %d bits off\n", pos);
+    std::exit(2);
+  }
+}
+
+void pack_cx(uint32_t *w, int lsb, const Cx &v) {
+  put_bits(w, lsb, 18, uint64_t(v.i));
+  put_bits(w, lsb + 18, 18, uint64_t(v.q));
+}
+
+void pack_mf(uint32_t *w, const MfOut &m) {
+  pack_cx(w, 0, m.mid);
+  for (int p = 0; p < kPulses; p++) {
+    pack_cx(w, 36 + 36 * p, m.late[p]);
+    pack_cx(w, 36 + 144 + 36 * p, m.early[p]);
+    pack_cx(w, 36 + 288 + 36 * p, m.ontime[p]);
+  }
+}
+
+uint64_t pack_job(unsigned channel, uint32_t index) {
+  return (uint64_t(channel) << 38) | (uint64_t(index) << 6) | uint64_t(index < 63 ? index : 63);
+}
+
+// stimulus shape of a channel: filter outputs are base plus uniform noise
+
+struct Stim {
+  int64_t noise = 131071;
+  std::array<Cx, kPulses> ontime{}, early{}, late{};
+  Cx mid{};
+  bool random_angles = true;
+  std::array<unsigned, kPulses> angle{};
+};
+
+// independent model of one channel
+
+struct JobExpect {
+  uint32_t context = 0;
+  uint32_t index = 0;
+  bool errors_valid = false;
+  int64_t ted = 0, ped = 0, fdd = 0, mon = 0;
+  bool lock = false, loss = false, false_lock = false;
+  int lock_state_after = 0;
+  bool probe_running_after = false;
+  bool probe_running_before = false;
+  unsigned probe_select = 0;
+  Apply out;
+  bool gain_saturated = false;
+};
+
+struct ProbeExpect {
+  unsigned channel;
+  int64_t sum;
+};
+
+struct ChannelModel {
+  Cfg cfg;
+  uint32_t context = 0;
+  int64_t qi = 0, qq = 0;
+  int lock_state = 0, holdoff = 9;
+  unsigned count = 0;
+  int64_t sums[4] = {0, 0, 0, 0};
+  uint32_t nu = 0, theta = 0;
+  int64_t integ = 0;
+  bool probe_running = false;
+  unsigned probe_count = 0;
+  int64_t probe_sum = 0;
+  std::vector<Apply> outputs;  // by job index of the current context
+
+  void commit(const Cfg &next, bool new_context) {
+    cfg = next;
+    holdoff = 9;
+    count = 0;
+    for (auto &s : sums) s = 0;
+    probe_running = next.probe_enable;
+    probe_count = 0;
+    probe_sum = 0;
+    if (new_context) {
+      context++;
+      outputs.clear();
+      lock_state = 0;
+    }
+  }
+
+  Apply initial() const { return Apply{0, cfg.freq_init, 0}; }
+
+  JobExpect job(unsigned channel, uint32_t n, const MfOut &fresh, const MfOut &prev,
+                const std::array<unsigned, kPulses> &angle, std::deque<ProbeExpect> &probes) {
+    JobExpect x;
+    x.context = context;
+    x.index = n;
+    if (n == 0) {
+      lock_state = 0;
+      holdoff = 9;
+      count = 0;
+      for (auto &s : sums) s = 0;
+      nu = cfg.freq_init;
+      theta = 0;
+      integ = 0;
+    }
+    const bool ev = n >= 6;
+    x.errors_valid = ev;
+    if (ev) {
+      if (n == 6) qi = qq = 0;
+      std::array<Cx, kPulses> dl;
+      for (int p = 0; p < kPulses; p++) {
+        dl[p].i = prev.late[p].i - prev.early[p].i;
+        dl[p].q = prev.late[p].q - prev.early[p].q;
+      }
+      int64_t ted = 0, ped = 0;
+      for (int p = 0; p < kPulses; p++) {
+        if ((cfg.ted_mask >> p) & 1) ted += proj(dl[p].i, dl[p].q, angle[p]);
+        if ((cfg.ped_mask >> p) & 1) ped += proj(prev.ontime[p].i, prev.ontime[p].q, angle[p] + 4);
+      }
+      x.ted = sat(ted, 24);
+      x.ped = kCoherent ? sat(ped, 24) : 0;
+      const unsigned f = cfg.fdd_pulse;
+      const Cx x0 = prev.mid;
+      const Cx d0{fresh.early[f].i - prev.late[f].i, fresh.early[f].q - prev.late[f].q};
+      const Cx x1 = fresh.ontime[f];
+      const Cx d1{fresh.late[f].i - fresh.early[f].i, fresh.late[f].q - fresh.early[f].q};
+      x.fdd = sat(rnd(x0.i * d0.q - x0.q * d0.i + x1.i * d1.q - x1.q * d1.i, 16), 24);
+      const unsigned m = cfg.monitor_pulse;
+      const int64_t dyi = proj(dl[m].i, dl[m].q, angle[m]);
+      const int64_t dyq = proj(dl[m].i, dl[m].q, angle[m] + 4);
+      const int64_t yi = proj(prev.ontime[m].i, prev.ontime[m].q, angle[m]);
+      const int64_t yq = proj(prev.ontime[m].i, prev.ontime[m].q, angle[m] + 4);
+      x.mon = sat(rnd(qi * dyi + qq * dyq, 16), 24);
+      qi = sat(qi + rnd(yi - qi, 3), 20);
+      qq = sat(qq + rnd(yq - qq, 3), 20);
+    }
+
+    // lock monitor
+    const int lread = lock_state;
+    const bool frozen = probe_running;
+    x.probe_running_before = frozen;
+    x.probe_select = cfg.probe_select;
+    bool reseed = false;
+    if (frozen) {
+      if (ev && probe_count != cfg.probe_length) {
+        const int64_t sel[4] = {x.ted, x.ped, x.fdd, x.mon};
+        probe_sum += sel[cfg.probe_select];
+        probe_count++;
+      }
+      if (probe_count == cfg.probe_length) {
+        probe_running = false;
+        probes.push_back(ProbeExpect{channel, probe_sum});
+      }
+    } else if (holdoff != 0 || !ev) {
+      if (holdoff != 0) holdoff--;
+    } else {
+      const int64_t e[4] = {x.fdd, x.ted, x.ped, x.mon};
+      for (int k = 0; k < 4; k++) sums[k] = sat(sums[k] + e[k], 40);
+      count++;
+      if (count == cfg.window) {
+        auto mag = [](int64_t v) { return uint64_t(v < 0 ? -v : v); };
+        const bool freq_good = mag(sums[0]) < cfg.freq_th;
+        const bool timing_good = mag(sums[1]) < cfg.timing_th;
+        const bool phase_good = kCoherent ? mag(sums[2]) < cfg.phase_th : true;
+        const bool false_lock = mag(sums[3]) >= cfg.false_th && timing_good;
+        if (lock_state == 0) {
+          if (freq_good) lock_state = 1;
+        } else if (lock_state == 1) {
+          if (false_lock) {
+            reseed = true;
+          } else if (timing_good && phase_good) {
+            lock_state = 2;
+            x.lock = true;
+          }
+        } else {
+          if (false_lock) {
+            reseed = true;
+            x.loss = true;
+            lock_state = 1;
+          } else if (!timing_good || !phase_good) {
+            x.loss = true;
+            lock_state = 1;
+          }
+        }
+        if (reseed) {
+          x.false_lock = true;
+          holdoff = 8;
+        }
+        for (auto &s : sums) s = 0;
+        count = 0;
+      }
+    }
+
+    // loops
+    const int g = lread == 2 ? 1 : 0;
+    int64_t delta = 0;
+    auto note = [&](int64_t e, const Gain &gn) {
+      const int64_t raw = rnd(e * int64_t(gn.mant), int(gn.shift));
+      if (raw != sat(raw, 32)) x.gain_saturated = true;
+      return gain(e, gn);
+    };
+    if (ev) {
+      if (!(frozen && cfg.probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
+      if (reseed) delta += cfg.jump;
+      if (!(frozen && cfg.probe_select == 2) && (!kCoherent || lread == 0)) {
+        nu = uint32_t(nu + uint32_t(note(x.fdd, cfg.freq[g])));
+      }
+      if (kCoherent && !(frozen && cfg.probe_select == 1) && lread != 0) {
+        const int64_t gp = note(x.ped, cfg.phase[g]);
+        if (cfg.second_order) {
+          integ = sat(integ + note(x.ped, cfg.phase_int[g]), 32);
+          theta = uint32_t(theta + uint32_t(gp) + uint32_t(integ));
+        } else {
+          theta = uint32_t(theta + uint32_t(gp));
+        }
+      }
+    }
+    x.out = Apply{sext(uint64_t(delta), 20), nu, theta};
+    x.lock_state_after = lock_state;
+    x.probe_running_after = probe_running;
+    if (outputs.size() != n) {
+      std::fprintf(stderr, "model job order broken\n");
+      std::exit(2);
+    }
+    outputs.push_back(x.out);
+    return x;
+  }
+};
+
+// testbench
+
+struct Action {
+  uint64_t at_jobs;  // total jobs issued on the channel before the commit
+  Cfg cfg;
+  Stim stim;
+};
+
+struct ObservedJob {
+  uint32_t context, index;
+  bool lock, loss, false_lock;
+  int lock_state;
+};
+
+struct PendingStrobe {
+  unsigned channel;
+  uint32_t index;
+  MfOut fresh, prev;
+  std::array<unsigned, kPulses> angle;
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed, const std::string &name) : rng_(seed), name_(name) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    ctx_->randReset(2);
+    ctx_->randSeed(int(seed & 0x7fffffff));
+    top_ = std::make_unique<Vtb_loops>(ctx_.get());
+    mf_latency_ = 8 + rng_() % 52;
+    vit_latency_ = 4 + rng_() % 52;
+  }
+
+  std::mt19937_64 rng_;
+  std::string name_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vtb_loops> top_;
+  unsigned mf_latency_, vit_latency_;
+  uint64_t cycle_ = 0;
+  int failures_ = 0;
+  int checks_ = 0;
+
+  // per-channel bench state
+  struct Chan {
+    bool active = false;
+    ChannelModel model;
+    Stim stim;
+    std::deque<Action> actions;
+    uint64_t target_jobs = 0;
+    uint64_t issued = 0;
+    uint32_t next_index = 0;
+    int in_flight = 0;
+    int64_t last_issue_slot = -100;
+    bool commit_pending = false;
+    MfOut last_fresh{};
+    std::deque<JobExpect> expect;
+    int events_lock = 0, events_loss = 0, events_false = 0;
+    std::vector<ObservedJob> observed;
+    std::map<std::pair<uint32_t, uint32_t>, Apply> rtl_outputs;  // (context, job) from front-end reads
+    std::map<std::pair<uint32_t, uint32_t>, JobExpect> model_jobs;
+    uint64_t last_done_cycle = 0;
+    uint64_t pulse_cycle = UINT64_MAX;
+    uint64_t resume_cycle = 0;
+  };
+  std::array<Chan, kChannels> ch_;
+  std::deque<std::pair<unsigned, JobExpect>> det_expect_channel_;
+  std::deque<ProbeExpect> probe_expect_;
+  std::map<uint64_t, PendingStrobe> mf_events_, vit_events_;
+  unsigned rr_ = 0;
+  int tight_reads_ = 0;
+  double skip_probability_ = 0.0;
+
+  struct ReadCheck {
+    bool valid = false;
+    unsigned channel = 0;
+    Apply expect;
+    bool tracked = false;
+    uint32_t context = 0, job = 0;
+  } read_check_;
+
+  void fail(const char *what, unsigned channel, uint32_t index, const std::string &detail) {
+    failures_++;
+    if (failures_ <= 20) {
+      std::printf("FAIL %s: %s channel %u job %u at cycle %llu: %s\n", name_.c_str(), what, channel, index,
+                  (unsigned long long)cycle_, detail.c_str());
+    }
+  }
+
+  void check(bool ok, const char *what, unsigned channel, uint32_t index, const std::string &detail = "") {
+    checks_++;
+    if (!ok) fail(what, channel, index, detail);
+  }
+
+  int64_t draw(int64_t base, int64_t noise) {
+    const int64_t v = base + (noise ? int64_t(rng_() % uint64_t(2 * noise + 1)) - noise : 0);
+    return clampv(v, -131072, 131071);
+  }
+
+  Cx draw_cx(const Cx &base, int64_t noise) { return Cx{draw(base.i, noise), draw(base.q, noise)}; }
+
+  void clear_inputs() {
+    top_->cfg_write = 0;
+    top_->regs_commit_applied = 0;
+    top_->mf_bmu_valid = 0;
+    top_->vit_det_valid = 0;
+    top_->front_loop_read_valid = 0;
+  }
+
+  void tick() {
+    top_->clk = 1;
+    top_->eval();
+    ctx_->timeInc(1);
+    top_->clk = 0;
+    top_->eval();
+    ctx_->timeInc(1);
+    cycle_++;
+  }
+
+  void reset() {
+    clear_inputs();
+    top_->rst_n = 0;
+    top_->clk = 0;
+    top_->eval();
+    for (int k = 0; k < 4; k++) tick();
+    top_->rst_n = 1;
+    tick();
+    check(top_->cfg_bits == kCfgBits, "configuration width", 0, 0);
+  }
+
+  void write_cfg(unsigned c, const Cfg &cfg) {
+    std::memset(top_->cfg_data.data(), 0, sizeof(uint32_t) * top_->cfg_data.Words);
+    pack_cfg(top_->cfg_data.data(), cfg);
+    top_->cfg_write = 1;
+    top_->cfg_channel = c;
+  }
+
+  // one cycle: drive, clock, observe
+  void step() {
+    clear_inputs();
+
+    // commits of idle channels
+    int commit_channel = -1;
+    for (unsigned c = 0; c < kChannels && commit_channel < 0; c++) {
+      Chan &h = ch_[c];
+      if (h.commit_pending && h.in_flight == 0) commit_channel = int(c);
+    }
+    for (unsigned c = 0; c < kChannels; c++) {
+      if (ch_[c].pulse_cycle == cycle_) top_->regs_commit_applied |= 1u << c;
+    }
+    if (commit_channel >= 0) do_commit(unsigned(commit_channel));
+
+    // strobes
+    auto mf = mf_events_.find(cycle_);
+    if (mf != mf_events_.end()) {
+      const PendingStrobe &s = mf->second;
+      top_->mf_bmu_valid = 1;
+      top_->mf_bmu_job = pack_job(s.channel, s.index);
+      pack_mf(top_->mf_bmu_fresh.data(), s.fresh);
+      pack_mf(top_->mf_bmu_prev.data(), s.prev);
+      vit_events_[cycle_ + vit_latency_] = s;
+      mf_events_.erase(mf);
+    } else {
+      // idle inputs carry noise so that nothing depends on them
+      put_bits(top_->mf_bmu_fresh.data(), 0, 32, rng_());
+      top_->mf_bmu_job = rng_() & ((uint64_t(1) << 42) - 1);
+    }
+    auto vit = vit_events_.find(cycle_);
+    if (vit != vit_events_.end()) {
+      const PendingStrobe &s = vit->second;
+      top_->vit_det_valid = 1;
+      top_->vit_det_job = pack_job(s.channel, s.index);
+      uint32_t branch = uint32_t(rng_()) & 0xff;
+      for (int p = 0; p < kPulses; p++) branch |= (s.angle[p] & 15) << (8 + 4 * p);
+      top_->vit_det_branch = branch;
+      vit_events_.erase(vit);
+    }
+
+    // grant at the first cycle of a slot
+    read_check_.valid = false;
+    if (cycle_ % 4 == 0) issue();
+
+    tick();
+    observe();
+  }
+
+  void do_commit(unsigned c) {
+    Chan &h = ch_[c];
+    Action a = h.actions.front();
+    h.actions.pop_front();
+    const bool new_context = a.cfg.key() != h.model.cfg.key() || !h.active;
+    write_cfg(c, a.cfg);
+    const bool pulse_late = rng_() & 1;
+    h.model.commit(a.cfg, new_context);
+    h.stim = a.stim;
+    h.active = a.cfg.enable;
+    if (new_context) {
+      h.next_index = 0;
+      h.last_fresh = MfOut{};
+    }
+    h.commit_pending = false;
+    // the pulse comes with the write or one cycle later
+    if (pulse_late) {
+      h.pulse_cycle = cycle_ + 1;
+    } else {
+      top_->regs_commit_applied |= 1u << c;
+    }
+    h.resume_cycle = cycle_ + 3;
+  }
+
+  void issue() {
+    if (skip_probability_ > 0 && (rng_() % 1000) < unsigned(skip_probability_ * 1000)) return;
+    const int64_t slot = int64_t(cycle_ / 4);
+    for (unsigned k = 0; k < kChannels; k++) {
+      const unsigned c = (rr_ + 1 + k) % kChannels;
+      Chan &h = ch_[c];
+      if (!h.active || h.commit_pending || cycle_ < h.resume_cycle) continue;
+      if (!h.actions.empty() && h.issued >= h.actions.front().at_jobs) {
+        h.commit_pending = true;
+        continue;
+      }
+      if (h.issued >= h.target_jobs) continue;
+      if (slot - h.last_issue_slot < 8 || h.in_flight >= 3) continue;
+      rr_ = c;
+      issue_job(c, slot);
+      return;
+    }
+  }
+
+  void issue_job(unsigned c, int64_t slot) {
+    Chan &h = ch_[c];
+    const uint32_t n = h.next_index++;
+    if (n >= 3 && h.in_flight == 2 && cycle_ - h.last_done_cycle <= 4) tight_reads_++;
+    h.issued++;
+    h.in_flight++;
+    h.last_issue_slot = slot;
+
+    // front-end read of ring entry (n + 1) mod 4
+    top_->front_loop_read_valid = 1;
+    top_->front_loop_read_channel = c;
+    top_->front_loop_read_slot = (n + 1) & 3;
+    read_check_.valid = true;
+    read_check_.channel = c;
+    read_check_.tracked = n >= 3;
+    read_check_.context = h.model.context;
+    read_check_.job = n >= 3 ? n - 3 : 0;
+    read_check_.expect = n < 3 ? h.model.initial() : h.model.outputs.at(n - 3);
+
+    // filter outputs and depth-one angles
+    MfOut fresh{};
+    if (n >= 5) {
+      for (int p = 0; p < kPulses; p++) {
+        fresh.ontime[p] = draw_cx(h.stim.ontime[p], h.stim.noise);
+        fresh.early[p] = draw_cx(h.stim.early[p], h.stim.noise);
+        fresh.late[p] = draw_cx(h.stim.late[p], h.stim.noise);
+      }
+      fresh.mid = draw_cx(h.stim.mid, h.stim.noise);
+    }
+    const MfOut prev = n >= 6 ? h.last_fresh : MfOut{};
+    h.last_fresh = fresh;
+    std::array<unsigned, kPulses> angle;
+    for (int p = 0; p < kPulses; p++) angle[p] = h.stim.random_angles ? unsigned(rng_() & 15) : h.stim.angle[p];
+
+    JobExpect x = h.model.job(c, n, fresh, prev, angle, probe_expect_);
+    h.expect.push_back(x);
+    h.model_jobs[{x.context, n}] = x;
+    det_expect_channel_.push_back({c, x});
+    mf_events_[cycle_ + mf_latency_] = PendingStrobe{c, n, fresh, prev, angle};
+  }
+
+  static uint64_t errors_field(const uint32_t *w, int k) { return get_bits(w, 72 - 24 * k, 24); }
+
+  Apply read_apply() {
+    const uint32_t *w = top_->loop_front_apply.data();
+    return Apply{sext(get_bits(w, 64, 20), 20), uint32_t(get_bits(w, 32, 32)), uint32_t(get_bits(w, 0, 32))};
+  }
+
+  void observe() {
+    // ring read issued in the cycle just clocked
+    if (read_check_.valid) {
+      const Apply got = read_apply();
+      const Apply &e = read_check_.expect;
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "got (%lld, %08x, %08x) expected (%lld, %08x, %08x)", (long long)got.delta,
+                    got.freq, got.phase, (long long)e.delta, e.freq, e.phase);
+      check(got == e, "front-end read", read_check_.channel, read_check_.job, buf);
+      if (read_check_.tracked) ch_[read_check_.channel].rtl_outputs[{read_check_.context, read_check_.job}] = got;
+      read_check_.valid = false;
+    }
+
+    // detector outputs
+    if (top_->det_loop_valid) {
+      if (det_expect_channel_.empty()) {
+        fail("unexpected detector strobe", 0, 0, "");
+      } else {
+        auto [c, x] = det_expect_channel_.front();
+        det_expect_channel_.pop_front();
+        const uint64_t job = top_->det_loop_job;
+        const unsigned got_channel = unsigned(job >> 38) & 15;
+        const uint32_t got_index = uint32_t(job >> 6);
+        check(got_channel == c && got_index == x.index, "detector job", c, x.index);
+        check(bool(top_->det_loop_errors_valid) == x.errors_valid, "errors valid", c, x.index);
+        if (x.errors_valid) {
+          const uint32_t *w = top_->det_loop_errors.data();
+          const int64_t got[4] = {sext(errors_field(w, 0), 24), sext(errors_field(w, 1), 24),
+                                  sext(errors_field(w, 2), 24), sext(errors_field(w, 3), 24)};
+          const int64_t exp[4] = {x.ted, x.ped, x.fdd, x.mon};
+          const char *names[4] = {"e_ted", "e_ped", "e_fdd", "e_mon"};
+          for (int k = 0; k < 4; k++) {
+            char buf[120];
+            std::snprintf(buf, sizeof buf, "got %lld expected %lld", (long long)got[k], (long long)exp[k]);
+            check(got[k] == exp[k], names[k], c, x.index, buf);
+          }
+        }
+      }
+    }
+
+    // monitor events
+    for (unsigned c = 0; c < kChannels; c++) {
+      if ((top_->monitor_regs_lock >> c) & 1) ch_[c].events_lock++;
+      if ((top_->monitor_regs_loss >> c) & 1) ch_[c].events_loss++;
+      if ((top_->monitor_regs_false_lock >> c) & 1) ch_[c].events_false++;
+    }
+
+    // probe results
+    const uint64_t probe = top_->monitor_regs_probe;
+    if ((probe >> 52) & 1) {
+      const unsigned pc = unsigned(probe >> 48) & 15;
+      const int64_t ps = sext(probe, 48);
+      if (probe_expect_.empty()) {
+        fail("unexpected probe result", pc, 0, "");
+      } else {
+        const ProbeExpect e = probe_expect_.front();
+        probe_expect_.pop_front();
+        char buf[120];
+        std::snprintf(buf, sizeof buf, "got channel %u sum %lld expected channel %u sum %lld", pc, (long long)ps,
+                      e.channel, (long long)e.sum);
+        check(pc == e.channel && ps == e.sum, "probe result", pc, 0, buf);
+      }
+    }
+
+    // write-back
+    if (top_->loop_sched_done_valid) {
+      const unsigned c = top_->loop_sched_done_channel;
+      Chan &h = ch_[c];
+      if (h.expect.empty()) {
+        fail("unexpected write-back", c, 0, "");
+        return;
+      }
+      const JobExpect x = h.expect.front();
+      h.expect.pop_front();
+      h.in_flight--;
+      h.last_done_cycle = cycle_;
+      const int lock_state = int((top_->monitor_regs_lock_state >> (2 * c)) & 3);
+      const bool running = (top_->monitor_regs_probe_running >> c) & 1;
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "events lock %d loss %d false %d state %d probe %d, expected %d %d %d %d %d",
+                    h.events_lock, h.events_loss, h.events_false, lock_state, running, x.lock, x.loss,
+                    x.false_lock, x.lock_state_after, x.probe_running_after);
+      check(h.events_lock == int(x.lock) && h.events_loss == int(x.loss) && h.events_false == int(x.false_lock) &&
+                lock_state == x.lock_state_after && running == x.probe_running_after,
+            "monitor", c, x.index, buf);
+      h.observed.push_back(
+          ObservedJob{x.context, x.index, h.events_lock > 0, h.events_loss > 0, h.events_false > 0, lock_state});
+      h.events_lock = h.events_loss = h.events_false = 0;
+    }
+  }
+
+  void run(uint64_t max_cycles) {
+    const uint64_t stop = cycle_ + max_cycles;
+    while (cycle_ < stop) {
+      step();
+      bool busy = !mf_events_.empty() || !vit_events_.empty();
+      for (auto &h : ch_) {
+        busy = busy || h.in_flight > 0 || h.commit_pending || (h.active && h.issued < h.target_jobs) ||
+               (!h.actions.empty());
+      }
+      if (!busy) break;
+    }
+    for (int k = 0; k < 40; k++) step();
+    if (cycle_ >= stop) {
+      for (unsigned c = 0; c < kChannels; c++) {
+        const Chan &h = ch_[c];
+        std::printf("  channel %u active %d issued %llu target %llu in flight %d pending %d actions %zu\n", c,
+                    h.active, (unsigned long long)h.issued, (unsigned long long)h.target_jobs, h.in_flight,
+                    h.commit_pending, h.actions.size());
+      }
+    }
+    check(cycle_ < stop, "test finished in time", 0, 0);
+    check(det_expect_channel_.empty(), "all detector strobes seen", 0, 0);
+    check(probe_expect_.empty(), "all probe results seen", 0, 0);
+    for (unsigned c = 0; c < kChannels; c++) check(ch_[c].expect.empty(), "all write-backs seen", c, 0);
+  }
+
+  // read every ring entry of every active channel once the pipeline is empty
+  void sweep_ring() {
+    for (unsigned c = 0; c < kChannels; c++) {
+      Chan &h = ch_[c];
+      if (!h.active) continue;
+      for (unsigned e = 0; e < 4; e++) {
+        clear_inputs();
+        top_->front_loop_read_valid = 1;
+        top_->front_loop_read_channel = c;
+        top_->front_loop_read_slot = e;
+        Apply expect = h.model.initial();
+        uint32_t job = 0;
+        for (uint32_t m = 0; m < h.model.outputs.size(); m++) {
+          if ((m & 3) == e) {
+            expect = h.model.outputs[m];
+            job = m;
+          }
+        }
+        read_check_ = ReadCheck{true, c, expect, false, 0, job};
+        tick();
+        observe();
+      }
+    }
+    clear_inputs();
+    tick();
+  }
+
+  void start(unsigned c, const Cfg &cfg, const Stim &stim, uint64_t jobs) {
+    Chan &h = ch_[c];
+    h.actions.push_back(Action{h.issued, cfg, stim});
+    h.commit_pending = true;
+    h.target_jobs = h.issued + jobs;
+  }
+
+  void schedule_commit(unsigned c, uint64_t at_jobs, const Cfg &cfg, const Stim &stim) {
+    ch_[c].actions.push_back(Action{at_jobs, cfg, stim});
+  }
+};
+
+// configurations
+
+Cfg base_cfg() {
+  Cfg c;
+  c.window = 16;
+  c.timing[0] = {4000, 14};
+  c.timing[1] = {2000, 14};
+  c.freq[0] = {3000, 10};
+  c.freq[1] = {1000, 10};
+  c.phase[0] = {5000, 12};
+  c.phase[1] = {2500, 12};
+  c.phase_int[0] = {300, 12};
+  c.phase_int[1] = {100, 12};
+  return c;
+}
+
+Stim quiet_stim() {
+  Stim s;
+  s.noise = 0;
+  s.random_angles = false;
+  s.angle = {0, 0, 0, 0};
+  return s;
+}
+
+Cfg random_cfg(std::mt19937_64 &rng) {
+  Cfg c;
+  c.profile = rng() & 3;
+  c.detect_mask = 1 + rng() % 15;
+  c.ted_mask = rng() & 15;
+  c.ped_mask = rng() & 15;
+  c.fdd_pulse = rng() & 3;
+  c.monitor_pulse = rng() & 3;
+  c.second_order = rng() & 1;
+  c.symrate = 50 + rng() % 9950;
+  c.sps = 0x4000 + rng() % 0x4001;
+  c.freq_init = uint32_t(rng());
+  for (Gain *pair : {c.timing, c.freq, c.phase, c.phase_int}) {
+    for (int k = 0; k < 2; k++) {
+      pair[k].mant = rng() & 0xffff;
+      pair[k].shift = (rng() % 4 == 0) ? rng() % 32 : 10 + rng() % 14;
+    }
+  }
+  c.window = 16 + rng() % (rng() % 4 == 0 ? 48 : 8);
+  auto threshold = [&]() -> uint32_t {
+    switch (rng() % 8) {
+      case 0: return 0;
+      case 1: return 0xffffffffu;
+      default: {
+        const unsigned bits = 6 + rng() % 20;
+        return uint32_t((uint64_t(1) << bits) | (rng() & ((uint64_t(1) << bits) - 1)));
+      }
+    }
+  };
+  c.freq_th = threshold();
+  c.timing_th = threshold();
+  c.phase_th = threshold();
+  c.false_th = threshold();
+  c.jump = rng() % (8 * c.sps + 1);
+  c.probe_enable = rng() % 6 == 0;
+  c.probe_select = rng() & 3;
+  c.probe_length = rng() % 80;
+  return c;
+}
+
+Stim random_stim(std::mt19937_64 &rng) {
+  Stim s;
+  const int64_t levels[4] = {131071, 20000, 2000, 100};
+  s.noise = levels[rng() % 4];
+  for (int p = 0; p < kPulses; p++) {
+    s.ontime[p] = Cx{int64_t(rng() % 60001) - 30000, int64_t(rng() % 60001) - 30000};
+    s.early[p] = Cx{int64_t(rng() % 2001) - 1000, int64_t(rng() % 2001) - 1000};
+    s.late[p] = Cx{int64_t(rng() % 2001) - 1000, int64_t(rng() % 2001) - 1000};
+  }
+  s.mid = Cx{int64_t(rng() % 2001) - 1000, int64_t(rng() % 2001) - 1000};
+  s.random_angles = rng() & 1;
+  for (int p = 0; p < kPulses; p++) s.angle[p] = rng() & 15;
+  return s;
+}
+
+struct Result {
+  int passed = 0, failed = 0;
+  void add(const std::string &name, bool ok, int checks) {
+    std::printf("%s %s (%d checks)\n", ok ? "PASS" : "FAIL", name.c_str(), checks);
+    (ok ? passed : failed)++;
+  }
+};
+
+// false lock in state 1: every judged window re-seeds and the next one
+// starts nine jobs later
+void test_false_lock(Result &r, uint64_t seed) {
+  Bench b(seed, "false_lock");
+  b.reset();
+  Cfg c = base_cfg();
+  c.window = 16;
+  c.freq_th = 0xffffffffu;
+  c.timing_th = 0xffffffffu;
+  c.false_th = 1000;
+  c.ted_mask = 1;
+  c.monitor_pulse = 1;
+  c.jump = 4000;
+  Stim s = quiet_stim();
+  s.noise = 3;
+  s.ontime[1] = Cx{20000, 5000};
+  s.late[1] = Cx{9000, -3000};
+  s.early[1] = Cx{-9000, 3000};
+  b.start(3, c, s, 200);
+  b.run(200000);
+  b.sweep_ring();
+  const auto &obs = b.ch_[3].observed;
+  std::vector<uint32_t> reseeds;
+  int state1_at = -1;
+  for (const auto &o : obs) {
+    if (o.false_lock) reseeds.push_back(o.index);
+    if (o.lock_state == 1 && state1_at < 0) state1_at = int(o.index);
+  }
+  b.check(state1_at == 9 + 16 - 1, "first window judged at job 24", 3, uint32_t(state1_at));
+  b.check(reseeds.size() >= 5, "re-seeds seen", 3, uint32_t(reseeds.size()));
+  if (!reseeds.empty()) b.check(reseeds[0] == 24 + 16, "first re-seed at job 40", 3, reseeds[0]);
+  for (size_t k = 1; k < reseeds.size(); k++) {
+    b.check(reseeds[k] - reseeds[k - 1] == 16 + 8, "re-seed spacing W + 8", 3, reseeds[k]);
+  }
+  for (uint32_t n : reseeds) {
+    auto it = b.ch_[3].rtl_outputs.find({1, n});
+    b.check(it != b.ch_[3].rtl_outputs.end() && it->second.delta >= 4000 - 65536, "jump in delta", 3, n);
+  }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// lock with the minimum window, then a commit without a new context holds
+// off nine jobs
+void test_commit_holdoff(Result &r, uint64_t seed) {
+  Bench b(seed, "commit_holdoff");
+  b.reset();
+  Cfg c = base_cfg();
+  c.window = 16;
+  c.freq_th = 0;  // never leaves frequency acquisition
+  Stim s = quiet_stim();
+  s.noise = 200;
+  b.start(5, c, s, 60);
+  Cfg d = c;
+  d.freq_th = 0xffffffffu;
+  d.timing[0].mant = 1234;
+  b.schedule_commit(5, 60, d, s);
+  b.ch_[5].target_jobs = 120;
+  b.run(200000);
+  b.sweep_ring();
+  int first_state1 = -1;
+  for (const auto &o : b.ch_[5].observed) {
+    if (o.lock_state == 1 && first_state1 < 0) first_state1 = int(o.index);
+  }
+  b.check(first_state1 == 60 + 9 + 16 - 1, "first window after commit judged at n0 + 24", 5,
+          uint32_t(first_state1));
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+
+// loss of lock from tracking, plain and through a false lock
+void test_loss(Result &r, uint64_t seed) {
+  Bench b(seed, "loss");
+  b.reset();
+  const unsigned c = 11;
+  Cfg cfg = base_cfg();
+  cfg.freq_th = 0xffffffffu;
+  cfg.timing_th = 5000;
+  cfg.phase_th = 0xffffffffu;
+  cfg.false_th = 0xffffffffu;
+  cfg.ted_mask = 1;
+  cfg.monitor_pulse = 1;
+  cfg.jump = 1000;
+  Stim quiet = quiet_stim();
+  quiet.noise = 2;
+  quiet.ontime[1] = Cx{30000, -8000};
+  quiet.late[1] = Cx{6000, 2000};
+  quiet.early[1] = Cx{-6000, -2000};
+  Stim noisy = quiet;
+  noisy.noise = 60000;
+  b.start(c, cfg, quiet, 60);
+  b.schedule_commit(c, 60, cfg, noisy);
+  b.schedule_commit(c, 120, cfg, quiet);
+  Cfg falsecfg = cfg;
+  falsecfg.false_th = 1000;
+  b.schedule_commit(c, 180, falsecfg, quiet);
+  b.ch_[c].target_jobs = 260;
+  b.run(300000);
+  b.sweep_ring();
+  int plain_loss = 0, false_loss = 0, locks = 0;
+  for (const auto &o : b.ch_[c].observed) {
+    locks += o.lock;
+    if (o.loss && !o.false_lock) plain_loss++;
+    if (o.loss && o.false_lock) false_loss++;
+  }
+  b.check(locks >= 2, "locked twice", c, uint32_t(locks));
+  b.check(plain_loss >= 1, "loss of lock", c, uint32_t(plain_loss));
+  b.check(false_loss >= 1, "false lock in tracking", c, uint32_t(false_loss));
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// a probe on each detector freezes the monitor and the selected loop
+void test_probe(Result &r, uint64_t seed, unsigned select) {
+  const char *names[4] = {"probe_ted", "probe_ped", "probe_fdd", "probe_monitor"};
+  Bench b(seed, names[select]);
+  b.reset();
+  const unsigned c = 7;
+  Cfg cfg = base_cfg();
+  cfg.window = 16;
+  cfg.freq_th = select == 2 ? 0 : 0xffffffffu;
+  cfg.timing_th = 0xffffffffu;
+  cfg.phase_th = 0xffffffffu;
+  cfg.ted_mask = 3;
+  cfg.ped_mask = 6;
+  cfg.monitor_pulse = 2;
+  cfg.fdd_pulse = 1;
+  cfg.second_order = true;
+  Stim s = random_stim(b.rng_);
+  s.noise = 3000;
+  b.start(c, cfg, s, 70);
+  Cfg probe = cfg;
+  probe.probe_enable = true;
+  probe.probe_select = select;
+  probe.probe_length = 30;
+  b.schedule_commit(c, 70, probe, s);
+  Cfg after = probe;
+  after.probe_enable = false;
+  b.schedule_commit(c, 140, after, s);
+  b.ch_[c].target_jobs = 200;
+  b.run(300000);
+  b.sweep_ring();
+
+  auto &h = b.ch_[c];
+  int probe_jobs = 0;
+  for (const auto &[key, x] : h.model_jobs) {
+    if (!x.probe_running_before || !x.errors_valid) continue;
+    probe_jobs++;
+    auto cur = h.rtl_outputs.find(key);
+    auto prv = h.rtl_outputs.find({key.first, key.second - 1});
+    if (cur == h.rtl_outputs.end() || prv == h.rtl_outputs.end()) continue;
+    if (select == 0) b.check(cur->second.delta == 0, "timing loop frozen", c, key.second);
+    if (select == 1) b.check(cur->second.phase == prv->second.phase, "phase loop frozen", c, key.second);
+    if (select == 2) b.check(cur->second.freq == prv->second.freq, "frequency loop frozen", c, key.second);
+  }
+  b.check(probe_jobs == 30, "probe covered 30 jobs", c, uint32_t(probe_jobs));
+  int state_before = -1;
+  for (const auto &o : h.observed) {
+    auto x = h.model_jobs.find({o.context, o.index});
+    if (x != h.model_jobs.end() && x->second.probe_running_before) {
+      if (state_before >= 0) b.check(o.lock_state == state_before, "monitor frozen", c, o.index);
+      b.check(!o.lock && !o.loss && !o.false_lock, "no events while probing", c, o.index);
+    }
+    state_before = o.lock_state;
+  }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// second-order phase loop in tracking
+void test_second_order(Result &r, uint64_t seed) {
+  Bench b(seed, "second_order");
+  b.reset();
+  Cfg cfg = base_cfg();
+  cfg.freq_th = 0xffffffffu;
+  cfg.timing_th = 0xffffffffu;
+  cfg.phase_th = 0xffffffffu;
+  cfg.second_order = true;
+  cfg.phase[0] = {20000, 8};
+  cfg.phase[1] = {9000, 8};
+  cfg.phase_int[0] = {30000, 6};
+  cfg.phase_int[1] = {12000, 6};
+  cfg.ped_mask = 1;
+  Stim s = quiet_stim();
+  s.noise = 500;
+  s.ontime[0] = Cx{1000, 60000};
+  b.start(2, cfg, s, 300);
+  b.run(300000);
+  b.sweep_ring();
+  int integrating = 0;
+  uint32_t last_phase = 0;
+  for (const auto &[key, x] : b.ch_[2].model_jobs) {
+    if (x.out.phase != last_phase) integrating++;
+    last_phase = x.out.phase;
+  }
+  b.check(!kCoherent || integrating > 100, "phase loop active", 2, uint32_t(integrating));
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// full-scale gains saturate the 32-bit gain output and the timing clamp
+void test_gain_saturation(Result &r, uint64_t seed) {
+  Bench b(seed, "gain_saturation");
+  b.reset();
+  Cfg cfg = base_cfg();
+  for (Gain *pair : {cfg.timing, cfg.freq, cfg.phase, cfg.phase_int}) {
+    pair[0] = {0xffff, 0};
+    pair[1] = {0xffff, 1};
+  }
+  cfg.second_order = true;
+  cfg.freq_th = 0xffffffffu;
+  cfg.timing_th = 0xffffffffu;
+  cfg.phase_th = 0xffffffffu;
+  cfg.ted_mask = 15;
+  cfg.ped_mask = 15;
+  Stim s;
+  s.noise = 131071;
+  b.start(9, cfg, s, 150);
+  b.run(300000);
+  b.sweep_ring();
+  int saturated = 0;
+  for (const auto &[key, x] : b.ch_[9].model_jobs) saturated += x.gain_saturated;
+  b.check(saturated > 50, "gains saturated", 9, uint32_t(saturated));
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+struct Coverage {
+  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0;
+} coverage;
+
+// channels at full load with random configurations and commits; eight
+// channels run every channel at the minimum spacing
+void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency) {
+  Bench b(seed, (long_latency ? "random_long_latency_" : "random_") + std::to_string(channels));
+  if (long_latency) {
+    b.mf_latency_ = 60;
+    b.vit_latency_ = 56;
+  }
+  b.reset();
+  for (unsigned c = 0; c < channels; c++) {
+    Cfg cfg = random_cfg(b.rng_);
+    Stim s = random_stim(b.rng_);
+    b.start(c, cfg, s, 400);
+    uint64_t at = 0;
+    for (int k = 0; k < 5; k++) {
+      at += 30 + b.rng_() % 40;
+      Cfg next = cfg;
+      switch (b.rng_() % 3) {
+        case 0: next = random_cfg(b.rng_); break;
+        case 1:
+          next.timing[0].mant = b.rng_() & 0xffff;
+          next.false_th = uint32_t(b.rng_());
+          next.probe_enable = b.rng_() & 1;
+          next.probe_select = b.rng_() & 3;
+          next.probe_length = b.rng_() % 40;
+          break;
+        default:
+          next.probe_enable = true;
+          next.probe_select = b.rng_() & 3;
+          next.probe_length = b.rng_() % 40;
+          break;
+      }
+      b.schedule_commit(c, at, next, random_stim(b.rng_));
+      cfg = next;
+    }
+  }
+  b.run(2000000);
+  b.sweep_ring();
+  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0;
+  for (unsigned c = 0; c < channels; c++) {
+    for (const auto &[key, x] : b.ch_[c].model_jobs) {
+      locks += x.lock;
+      losses += x.loss;
+      reseeds += x.false_lock;
+      probe_jobs += x.probe_running_before;
+    }
+  }
+  std::printf("  locks %d losses %d re-seeds %d probe jobs %d tight reads %d\n", locks, losses, reseeds,
+              probe_jobs, b.tight_reads_);
+  coverage.locks += locks;
+  coverage.losses += losses;
+  coverage.reseeds += reseeds;
+  coverage.probe_jobs += probe_jobs;
+  if (long_latency) b.check(b.tight_reads_ > 50, "reads right after the write-back of job n - 3", 0, 0);
+  r.add(b.name_ + " (mf " + std::to_string(b.mf_latency_) + ", vit " + std::to_string(b.vit_latency_) + ")",
+        b.failures_ == 0, b.checks_);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  uint64_t seed = 1;
+  for (int k = 1; k < argc; k++) {
+    const std::string a = argv[k];
+    if (a.rfind("--seed=", 0) == 0) seed = std::stoull(a.substr(7));
+  }
+  Verilated::commandArgs(argc, argv);
+  Result r;
+  test_false_lock(r, seed);
+  test_commit_holdoff(r, seed + 1);
+  for (unsigned sel = 0; sel < 4; sel++) test_probe(r, seed + 2 + sel, sel);
+  test_second_order(r, seed + 6);
+  test_gain_saturation(r, seed + 7);
+  test_loss(r, seed + 8);
+  for (uint64_t k = 0; k < 6; k++) test_random(r, seed + 100 + k, kChannels, false);
+  for (uint64_t k = 0; k < 4; k++) test_random(r, seed + 200 + k, 8, false);
+  test_random(r, seed + 300, 4, true);
+  test_random(r, seed + 301, 8, true);
+  std::printf("random totals: locks %d losses %d re-seeds %d probe jobs %d\n", coverage.locks, coverage.losses,
+              coverage.reseeds, coverage.probe_jobs);
+  r.add("random event coverage", coverage.locks > 0 && coverage.losses > 0 && coverage.reseeds > 0 &&
+                                     coverage.probe_jobs > 0, 1);
+  std::printf("%d passed, %d failed\n", r.passed, r.failed);
+  return r.failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,550 @@
+module pg_error_detectors
+  import pg_pkg::*;
+#(
+    parameter bit COHERENT = 1'b1
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  chan_cfg_t   [NUM_CHANNELS-1:0] regs_active_cfg,
+    input  logic                           mf_bmu_valid,
+    input  job_t                           mf_bmu_job,
+    input  mf_outputs_t                    mf_bmu_fresh,
+    input  mf_outputs_t                    mf_bmu_prev,
+    input  logic                           vit_det_valid,
+    input  job_t                           vit_det_job,
+    input  depth_one_t                     vit_det_branch,
+    output logic                           det_loop_valid,
+    output job_t                           det_loop_job,
+    output logic                           det_loop_errors_valid,
+    output errors_t                        det_loop_errors
+);
+
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam int unsigned DL_W = MF_W + 1;
+  localparam int unsigned DL_PROJ_W = DL_W + 1;
+  localparam int unsigned ON_PROJ_W = MF_W + 1;
+  localparam int unsigned TREE_W = DL_PROJ_W + 2;
+  localparam int unsigned FDD_PRODUCT_W = MF_W + DL_W;
+  localparam int unsigned FDD_SUM_W = FDD_PRODUCT_W + 3;
+  localparam int unsigned MON_PRODUCT_W = MON_Q_W + DL_PROJ_W;
+  localparam int unsigned MON_SUM_W = MON_PRODUCT_W + 2;
+  localparam int unsigned ERROR_SHIFT = 16;
+  localparam int unsigned Q_DIFF_W = MON_Q_W + 2;
+  localparam int unsigned Q_SHIFT = 3;
+  localparam int unsigned Q_SUM_W = MON_Q_W + 1;
+
+  localparam logic signed [FDD_SUM_W-1:0] FDD_ROUND = FDD_SUM_W'(1) <<< (ERROR_SHIFT - 1);
+  localparam logic signed [MON_SUM_W-1:0] MON_ROUND = MON_SUM_W'(1) <<< (ERROR_SHIFT - 1);
+  localparam logic signed [Q_DIFF_W-1:0] Q_ROUND = Q_DIFF_W'(1) <<< (Q_SHIFT - 1);
+
+  typedef struct packed {
+    logic signed [DL_W-1:0] q;
+    logic signed [DL_W-1:0] i;
+  } det_diff_t;
+
+  // queued work of one job, reduced to what the detectors read
+  typedef struct packed {
+    job_t job;
+    det_diff_t [PULSES-1:0] early_late;
+    mf_value_t [PULSES-1:0] ontime;
+    mf_value_t fdd_x0;
+    det_diff_t fdd_d0;
+    mf_value_t fdd_x1;
+    det_diff_t fdd_d1;
+  } det_entry_t;
+
+  typedef struct packed {
+    job_t job;
+    logic errors_valid;
+  } det_tag_t;
+
+  function automatic logic signed [ERR_W-1:0] saturate_error(
+      input logic signed [MON_SUM_W-1:0] value);
+    localparam logic signed [MON_SUM_W-1:0] ERR_MAX = MON_SUM_W'((64'sd1 <<< (ERR_W - 1)) - 1);
+    localparam logic signed [MON_SUM_W-1:0] ERR_MIN = -MON_SUM_W'(64'sd1 <<< (ERR_W - 1));
+    if (value > ERR_MAX) begin
+      return ERR_MAX[ERR_W-1:0];
+    end else if (value < ERR_MIN) begin
+      return ERR_MIN[ERR_W-1:0];
+    end
+    return value[ERR_W-1:0];
+  endfunction
+
+  function automatic logic signed [MON_Q_W-1:0] saturate_reference(
+      input logic signed [Q_SUM_W-1:0] value);
+    localparam logic signed [Q_SUM_W-1:0] Q_MAX = Q_SUM_W'((64'sd1 <<< (MON_Q_W - 1)) - 1);
+    localparam logic signed [Q_SUM_W-1:0] Q_MIN = -Q_SUM_W'(64'sd1 <<< (MON_Q_W - 1));
+    if (value > Q_MAX) begin
+      return Q_MAX[MON_Q_W-1:0];
+    end else if (value < Q_MIN) begin
+      return Q_MIN[MON_Q_W-1:0];
+    end
+    return value[MON_Q_W-1:0];
+  endfunction
+
+  // queue push
+  chan_cfg_t push_cfg;
+  logic [PULSE_W-1:0] push_fdd_pulse;
+  det_entry_t push_entry;
+
+  assign push_cfg       = regs_active_cfg[mf_bmu_job.channel];
+  assign push_fdd_pulse = push_cfg.fdd_pulse;
+
+  always_comb begin
+    push_entry.job = mf_bmu_job;
+    for (int p = 0; p < PULSES; p++) begin
+      push_entry.early_late[p].i = DL_W'(mf_bmu_prev.late[p].i) - DL_W'(mf_bmu_prev.early[p].i);
+      push_entry.early_late[p].q = DL_W'(mf_bmu_prev.late[p].q) - DL_W'(mf_bmu_prev.early[p].q);
+      push_entry.ontime[p]       = mf_bmu_prev.ontime[p];
+    end
+    push_entry.fdd_x0 = mf_bmu_prev.mid;
+    push_entry.fdd_d0.i = DL_W'(mf_bmu_fresh.early[push_fdd_pulse].i)
+        - DL_W'(mf_bmu_prev.late[push_fdd_pulse].i);
+    push_entry.fdd_d0.q = DL_W'(mf_bmu_fresh.early[push_fdd_pulse].q)
+        - DL_W'(mf_bmu_prev.late[push_fdd_pulse].q);
+    push_entry.fdd_x1 = mf_bmu_fresh.ontime[push_fdd_pulse];
+    push_entry.fdd_d1.i = DL_W'(mf_bmu_fresh.late[push_fdd_pulse].i)
+        - DL_W'(mf_bmu_fresh.early[push_fdd_pulse].i);
+    push_entry.fdd_d1.q = DL_W'(mf_bmu_fresh.late[push_fdd_pulse].q)
+        - DL_W'(mf_bmu_fresh.early[push_fdd_pulse].q);
+  end
+
+  det_entry_t head_entry;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+
+  pg_det_queue #(
+      .WIDTH($bits(det_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(mf_bmu_valid),
+      .push_data (push_entry),
+      .pop_valid (vit_det_valid),
+      .head_data (head_entry),
+      .count     (queue_count)
+  );
+
+  // pop and per-job selections
+  chan_cfg_t pop_cfg;
+  logic [PULSE_W-1:0] pop_monitor_pulse;
+  logic [ANGLE_W-1:0] pop_monitor_angle;
+  logic pop_errors_valid;
+  logic pop_first_error;
+
+  assign pop_cfg           = regs_active_cfg[vit_det_job.channel];
+  assign pop_monitor_pulse = pop_cfg.monitor_pulse;
+  assign pop_monitor_angle = vit_det_branch.angle[pop_monitor_pulse];
+  assign pop_errors_valid  = (vit_det_job.age >= JOB_AGE_W'(FIRST_ERROR_JOB));
+  assign pop_first_error   = (vit_det_job.age == JOB_AGE_W'(FIRST_ERROR_JOB));
+
+  // stage valids
+  logic valid_s1;
+  logic valid_s2;
+  logic valid_s3;
+  logic valid_s4;
+  logic valid_s5;
+  logic valid_s6;
+  logic valid_s7;
+  logic valid_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+      valid_s7 <= 1'b0;
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s1 <= vit_det_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+      valid_s7 <= valid_s6;
+      valid_s8 <= valid_s7;
+    end
+  end
+
+  // job tags and configuration along the pipeline
+  det_tag_t tag_s1;
+  det_tag_t tag_s2;
+  det_tag_t tag_s3;
+  det_tag_t tag_s4;
+  det_tag_t tag_s5;
+  det_tag_t tag_s6;
+  det_tag_t tag_s7;
+  det_tag_t tag_s8;
+  logic [PULSES-1:0] ted_mask_s1;
+  logic [PULSES-1:0] ted_mask_s2;
+  logic [PULSES-1:0] ted_mask_s3;
+  logic [PULSES-1:0] ted_mask_s4;
+  logic [PULSES-1:0] ped_mask_s1;
+  logic [PULSES-1:0] ped_mask_s2;
+  logic [PULSES-1:0] ped_mask_s3;
+  logic [PULSES-1:0] ped_mask_s4;
+  logic [PULSE_W-1:0] monitor_pulse_s1;
+  logic [PULSE_W-1:0] monitor_pulse_s2;
+  logic [PULSE_W-1:0] monitor_pulse_s3;
+  logic [PULSE_W-1:0] monitor_pulse_s4;
+
+  always_ff @(posedge clk) begin
+    if (vit_det_valid) begin
+      tag_s1.job          <= vit_det_job;
+      tag_s1.errors_valid <= pop_errors_valid;
+      ted_mask_s1         <= pop_cfg.ted_mask;
+      ped_mask_s1         <= pop_cfg.ped_mask;
+      monitor_pulse_s1    <= pop_monitor_pulse;
+    end
+    if (valid_s1) begin
+      tag_s2           <= tag_s1;
+      ted_mask_s2      <= ted_mask_s1;
+      ped_mask_s2      <= ped_mask_s1;
+      monitor_pulse_s2 <= monitor_pulse_s1;
+    end
+    if (valid_s2) begin
+      tag_s3           <= tag_s2;
+      ted_mask_s3      <= ted_mask_s2;
+      ped_mask_s3      <= ped_mask_s2;
+      monitor_pulse_s3 <= monitor_pulse_s2;
+    end
+    if (valid_s3) begin
+      tag_s4           <= tag_s3;
+      ted_mask_s4      <= ted_mask_s3;
+      ped_mask_s4      <= ped_mask_s3;
+      monitor_pulse_s4 <= monitor_pulse_s3;
+    end
+    if (valid_s4) begin
+      tag_s5 <= tag_s4;
+    end
+    if (valid_s5) begin
+      tag_s6 <= tag_s5;
+    end
+    if (valid_s6) begin
+      tag_s7 <= tag_s6;
+    end
+    if (valid_s7) begin
+      tag_s8 <= tag_s7;
+    end
+  end
+
+  // projections, results in stage 4
+  logic signed [PULSES-1:0][DL_PROJ_W-1:0] ted_proj_s4;
+  logic signed [PULSES-1:0][ON_PROJ_W-1:0] ped_proj_s4;
+  logic signed [DL_PROJ_W-1:0] monitor_dyq_s4;
+  logic signed [ON_PROJ_W-1:0] monitor_yi_s4;
+
+  for (genvar p = 0; p < PULSES; p++) begin : g_pulse
+    pg_det_project #(
+        .VALUE_W (DL_W),
+        .RESULT_W(DL_PROJ_W)
+    ) u_ted_project (
+        .clk          (clk),
+        .load_operands(vit_det_valid),
+        .load_products(valid_s1),
+        .load_sum     (valid_s2),
+        .load_result  (valid_s3),
+        .value_i      (head_entry.early_late[p].i),
+        .value_q      (head_entry.early_late[p].q),
+        .angle        (vit_det_branch.angle[p]),
+        .result       (ted_proj_s4[p])
+    );
+
+    pg_det_project #(
+        .VALUE_W (MF_W),
+        .RESULT_W(ON_PROJ_W)
+    ) u_ped_project (
+        .clk          (clk),
+        .load_operands(vit_det_valid),
+        .load_products(valid_s1),
+        .load_sum     (valid_s2),
+        .load_result  (valid_s3),
+        .value_i      (head_entry.ontime[p].i),
+        .value_q      (head_entry.ontime[p].q),
+        .angle        (vit_det_branch.angle[p] + ANGLE_W'(4)),
+        .result       (ped_proj_s4[p])
+    );
+  end
+
+  pg_det_project #(
+      .VALUE_W (DL_W),
+      .RESULT_W(DL_PROJ_W)
+  ) u_monitor_dyq_project (
+      .clk          (clk),
+      .load_operands(vit_det_valid),
+      .load_products(valid_s1),
+      .load_sum     (valid_s2),
+      .load_result  (valid_s3),
+      .value_i      (head_entry.early_late[pop_monitor_pulse].i),
+      .value_q      (head_entry.early_late[pop_monitor_pulse].q),
+      .angle        (pop_monitor_angle + ANGLE_W'(4)),
+      .result       (monitor_dyq_s4)
+  );
+
+  pg_det_project #(
+      .VALUE_W (MF_W),
+      .RESULT_W(ON_PROJ_W)
+  ) u_monitor_yi_project (
+      .clk          (clk),
+      .load_operands(vit_det_valid),
+      .load_products(valid_s1),
+      .load_sum     (valid_s2),
+      .load_result  (valid_s3),
+      .value_i      (head_entry.ontime[pop_monitor_pulse].i),
+      .value_q      (head_entry.ontime[pop_monitor_pulse].q),
+      .angle        (pop_monitor_angle),
+      .result       (monitor_yi_s4)
+  );
+
+  // fdd operands
+  mf_value_t fdd_x0_s1;
+  det_diff_t fdd_d0_s1;
+  mf_value_t fdd_x1_s1;
+  det_diff_t fdd_d1_s1;
+
+  always_ff @(posedge clk) begin
+    if (vit_det_valid) begin
+      fdd_x0_s1 <= head_entry.fdd_x0;
+      fdd_d0_s1 <= head_entry.fdd_d0;
+      fdd_x1_s1 <= head_entry.fdd_x1;
+      fdd_d1_s1 <= head_entry.fdd_d1;
+    end
+  end
+
+  // fdd cross products
+  logic signed [FDD_PRODUCT_W-1:0] fdd_x0i_d0q_s2;
+  logic signed [FDD_PRODUCT_W-1:0] fdd_x0q_d0i_s2;
+  logic signed [FDD_PRODUCT_W-1:0] fdd_x1i_d1q_s2;
+  logic signed [FDD_PRODUCT_W-1:0] fdd_x1q_d1i_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      fdd_x0i_d0q_s2 <= fdd_x0_s1.i * fdd_d0_s1.q;
+      fdd_x0q_d0i_s2 <= fdd_x0_s1.q * fdd_d0_s1.i;
+      fdd_x1i_d1q_s2 <= fdd_x1_s1.i * fdd_d1_s1.q;
+      fdd_x1q_d1i_s2 <= fdd_x1_s1.q * fdd_d1_s1.i;
+    end
+  end
+
+  // fdd sum with rounding constant
+  logic signed [FDD_SUM_W-1:0] fdd_sum_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      fdd_sum_s3 <= FDD_SUM_W'(fdd_x0i_d0q_s2) - FDD_SUM_W'(fdd_x0q_d0i_s2)
+          + FDD_SUM_W'(fdd_x1i_d1q_s2) - FDD_SUM_W'(fdd_x1q_d1i_s2) + FDD_ROUND;
+    end
+  end
+
+  // fdd error
+  logic signed [ERR_W-1:0] fdd_error_s4;
+  logic signed [ERR_W-1:0] fdd_error_s5;
+  logic signed [ERR_W-1:0] fdd_error_s6;
+  logic signed [ERR_W-1:0] fdd_error_s7;
+  logic signed [ERR_W-1:0] fdd_error_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      fdd_error_s4 <= saturate_error(MON_SUM_W'(fdd_sum_s3 >>> ERROR_SHIFT));
+    end
+    if (valid_s4) begin
+      fdd_error_s5 <= fdd_error_s4;
+    end
+    if (valid_s5) begin
+      fdd_error_s6 <= fdd_error_s5;
+    end
+    if (valid_s6) begin
+      fdd_error_s7 <= fdd_error_s6;
+    end
+    if (valid_s7) begin
+      fdd_error_s8 <= fdd_error_s7;
+    end
+  end
+
+  // monitor phase reference per channel
+  // job 6 is the first reader, so it takes the zero of a new context
+  // instead of the stored value
+  logic [NUM_CHANNELS-1:0][MON_Q_W-1:0] monitor_ref_i;
+  logic [NUM_CHANNELS-1:0][MON_Q_W-1:0] monitor_ref_q;
+  logic signed [MON_Q_W-1:0] ref_i_s1;
+  logic signed [MON_Q_W-1:0] ref_q_s1;
+  logic signed [MON_Q_W-1:0] ref_i_s2;
+  logic signed [MON_Q_W-1:0] ref_q_s2;
+  logic signed [MON_Q_W-1:0] ref_i_s3;
+  logic signed [MON_Q_W-1:0] ref_q_s3;
+  logic signed [MON_Q_W-1:0] ref_i_s4;
+  logic signed [MON_Q_W-1:0] ref_q_s4;
+  logic signed [MON_Q_W-1:0] ref_i_s5;
+  logic signed [MON_Q_W-1:0] ref_q_s5;
+  logic signed [MON_Q_W-1:0] ref_i_s6;
+  logic signed [MON_Q_W-1:0] ref_q_s6;
+  logic signed [MON_Q_W-1:0] ref_i_s7;
+  logic signed [MON_Q_W-1:0] ref_q_s7;
+
+  always_ff @(posedge clk) begin
+    if (vit_det_valid) begin
+      ref_i_s1 <= pop_first_error ? '0 : monitor_ref_i[vit_det_job.channel];
+      ref_q_s1 <= pop_first_error ? '0 : monitor_ref_q[vit_det_job.channel];
+    end
+    if (valid_s1) begin
+      ref_i_s2 <= ref_i_s1;
+      ref_q_s2 <= ref_q_s1;
+    end
+    if (valid_s2) begin
+      ref_i_s3 <= ref_i_s2;
+      ref_q_s3 <= ref_q_s2;
+    end
+    if (valid_s3) begin
+      ref_i_s4 <= ref_i_s3;
+      ref_q_s4 <= ref_q_s3;
+    end
+    if (valid_s4) begin
+      ref_i_s5 <= ref_i_s4;
+      ref_q_s5 <= ref_q_s4;
+    end
+    if (valid_s5) begin
+      ref_i_s6 <= ref_i_s5;
+      ref_q_s6 <= ref_q_s5;
+    end
+    if (valid_s6) begin
+      ref_i_s7 <= ref_i_s6;
+      ref_q_s7 <= ref_q_s6;
+    end
+  end
+
+  // masked sums and monitor pulse selection
+  logic signed [TREE_W-1:0] ted_sum_s5;
+  logic signed [TREE_W-1:0] ped_sum_s5;
+  logic signed [DL_PROJ_W-1:0] monitor_dyi_s5;
+  logic signed [DL_PROJ_W-1:0] monitor_dyq_s5;
+  logic signed [ON_PROJ_W-1:0] monitor_yi_s5;
+  logic signed [ON_PROJ_W-1:0] monitor_yq_s5;
+  logic signed [PULSES-1:0][TREE_W-1:0] ted_terms_s4;
+  logic signed [PULSES-1:0][TREE_W-1:0] ped_terms_s4;
+
+  always_comb begin
+    for (int p = 0; p < PULSES; p++) begin
+      ted_terms_s4[p] = ted_mask_s4[p] ? TREE_W'($signed(ted_proj_s4[p])) : '0;
+      ped_terms_s4[p] = ped_mask_s4[p] ? TREE_W'($signed(ped_proj_s4[p])) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      ted_sum_s5 <= $signed(
+          ted_terms_s4[0]
+      ) + $signed(
+          ted_terms_s4[1]
+      ) + $signed(
+          ted_terms_s4[2]
+      ) + $signed(
+          ted_terms_s4[3]
+      );
+      ped_sum_s5 <= $signed(
+          ped_terms_s4[0]
+      ) + $signed(
+          ped_terms_s4[1]
+      ) + $signed(
+          ped_terms_s4[2]
+      ) + $signed(
+          ped_terms_s4[3]
+      );
+      monitor_dyi_s5 <= ted_proj_s4[monitor_pulse_s4];
+      monitor_dyq_s5 <= monitor_dyq_s4;
+      monitor_yi_s5 <= monitor_yi_s4;
+      monitor_yq_s5 <= ped_proj_s4[monitor_pulse_s4];
+    end
+  end
+
+  // ted and ped saturation, monitor products and reference differences
+  logic signed [ERR_W-1:0] ted_error_s6;
+  logic signed [ERR_W-1:0] ped_error_s6;
+  logic signed [MON_PRODUCT_W-1:0] monitor_product_i_s6;
+  logic signed [MON_PRODUCT_W-1:0] monitor_product_q_s6;
+  logic signed [Q_DIFF_W-1:0] ref_diff_i_s6;
+  logic signed [Q_DIFF_W-1:0] ref_diff_q_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      ted_error_s6         <= saturate_error(MON_SUM_W'(ted_sum_s5));
+      ped_error_s6         <= COHERENT ? saturate_error(MON_SUM_W'(ped_sum_s5)) : '0;
+      monitor_product_i_s6 <= ref_i_s5 * monitor_dyi_s5;
+      monitor_product_q_s6 <= ref_q_s5 * monitor_dyq_s5;
+      ref_diff_i_s6        <= Q_DIFF_W'(monitor_yi_s5) - Q_DIFF_W'(ref_i_s5);
+      ref_diff_q_s6        <= Q_DIFF_W'(monitor_yq_s5) - Q_DIFF_W'(ref_q_s5);
+    end
+  end
+
+  // monitor sum and reference rounding
+  logic signed [ERR_W-1:0] ted_error_s7;
+  logic signed [ERR_W-1:0] ped_error_s7;
+  logic signed [MON_SUM_W-1:0] monitor_sum_s7;
+  logic signed [Q_DIFF_W-1:0] ref_step_i_s7;
+  logic signed [Q_DIFF_W-1:0] ref_step_q_s7;
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      ted_error_s7 <= ted_error_s6;
+      ped_error_s7 <= ped_error_s6;
+      monitor_sum_s7 <= MON_SUM_W'(monitor_product_i_s6) + MON_SUM_W'(monitor_product_q_s6)
+          + MON_ROUND;
+      ref_step_i_s7 <= ref_diff_i_s6 + Q_ROUND;
+      ref_step_q_s7 <= ref_diff_q_s6 + Q_ROUND;
+    end
+  end
+
+  // monitor error and reference update
+  logic signed [  ERR_W-1:0] ted_error_s8;
+  logic signed [  ERR_W-1:0] ped_error_s8;
+  logic signed [  ERR_W-1:0] monitor_error_s8;
+  logic signed [MON_Q_W-1:0] ref_next_i_s8;
+  logic signed [MON_Q_W-1:0] ref_next_q_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      ted_error_s8 <= ted_error_s7;
+      ped_error_s8 <= ped_error_s7;
+      monitor_error_s8 <= saturate_error(monitor_sum_s7 >>> ERROR_SHIFT);
+      ref_next_i_s8 <= saturate_reference(Q_SUM_W'(ref_i_s7) + Q_SUM_W'(ref_step_i_s7 >>> Q_SHIFT));
+      ref_next_q_s8 <= saturate_reference(Q_SUM_W'(ref_q_s7) + Q_SUM_W'(ref_step_q_s7 >>> Q_SHIFT));
+    end
+  end
+
+  // reference write-back
+  always_ff @(posedge clk) begin
+    if (valid_s8 && tag_s8.errors_valid) begin
+      monitor_ref_i[tag_s8.job.channel] <= ref_next_i_s8;
+      monitor_ref_q[tag_s8.job.channel] <= ref_next_q_s8;
+    end
+  end
+
+  // outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_loop_valid <= 1'b0;
+    end else begin
+      det_loop_valid <= valid_s8;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      det_loop_job          <= tag_s8.job;
+      det_loop_errors_valid <= tag_s8.errors_valid;
+      if (tag_s8.errors_valid) begin
+        det_loop_errors.ted     <= ted_error_s8;
+        det_loop_errors.ped     <= ped_error_s8;
+        det_loop_errors.fdd     <= fdd_error_s8;
+        det_loop_errors.monitor <= monitor_error_s8;
+      end else begin
+        det_loop_errors <= '0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,501 @@
+module pg_lock_monitor
+  import pg_pkg::*;
+#(
+    parameter bit COHERENT = 1'b1
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  chan_cfg_t     [NUM_CHANNELS-1:0]      regs_active_cfg,
+    input  logic          [NUM_CHANNELS-1:0]      regs_commit_applied,
+    input  logic          [NUM_CHANNELS-1:0]      loop_monitor_context_start,
+    input  logic                                  det_loop_valid,
+    input  job_t                                  det_loop_job,
+    input  logic                                  det_loop_errors_valid,
+    input  errors_t                               det_loop_errors,
+    output lock_state_e                           monitor_loop_lock_state_s1,
+    output logic                                  monitor_loop_probe_running_s1,
+    output probe_select_e                         monitor_loop_probe_select_s1,
+    output logic                                  monitor_loop_reseed_s6,
+    output logic          [NUM_CHANNELS-1:0]      monitor_regs_lock,
+    output logic          [NUM_CHANNELS-1:0]      monitor_regs_loss,
+    output logic          [NUM_CHANNELS-1:0]      monitor_regs_false_lock,
+    output logic          [NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
+    output logic          [NUM_CHANNELS-1:0]      monitor_regs_probe_running,
+    output probe_result_t                         monitor_regs_probe
+);
+
+  localparam int unsigned SUMS = 4;
+  localparam int unsigned SUM_FREQ = 0;
+  localparam int unsigned SUM_TIMING = 1;
+  localparam int unsigned SUM_PHASE = 2;
+  localparam int unsigned SUM_MONITOR = 3;
+  localparam int unsigned HALF_W = LOCK_SUM_W / 2;
+  localparam int unsigned PROBE_HALF_W = PROBE_SUM_W / 2;
+  localparam int unsigned HOLDOFF_W = 4;
+  localparam int unsigned WINDOW_W = 16;
+  localparam int unsigned THRESHOLD_W = ERR_W + 8;
+  localparam logic [HOLDOFF_W-1:0] HOLDOFF_START = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS);
+  localparam logic [HOLDOFF_W-1:0] HOLDOFF_RESEED = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS - 1);
+  localparam logic signed [LOCK_SUM_W-1:0] SUM_MAX = {1'b0, {(LOCK_SUM_W - 1) {1'b1}}};
+  localparam logic signed [LOCK_SUM_W-1:0] SUM_MIN = {1'b1, {(LOCK_SUM_W - 1) {1'b0}}};
+
+  typedef logic signed [LOCK_SUM_W-1:0] window_sum_t;
+
+  // per-channel state
+  lock_state_e [NUM_CHANNELS-1:0] lock_state;
+  logic [NUM_CHANNELS-1:0][HOLDOFF_W-1:0] holdoff;
+  logic [NUM_CHANNELS-1:0][WINDOW_W-1:0] window_count;
+  window_sum_t [NUM_CHANNELS-1:0][SUMS-1:0] window_sum;
+  logic [NUM_CHANNELS-1:0] probe_running;
+  logic [NUM_CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_count;
+  logic [NUM_CHANNELS-1:0][PROBE_SUM_W-1:0] probe_sum;
+
+  // commits act one cycle after the pulse, so the new active configuration
+  // is visible whichever edge the register file updates it on
+  logic [NUM_CHANNELS-1:0] commit_applied_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_applied_r1 <= '0;
+    end else begin
+      commit_applied_r1 <= regs_commit_applied;
+    end
+  end
+
+  // stage valids
+  logic valid_s1;
+  logic valid_s2;
+  logic valid_s3;
+  logic valid_s4;
+  logic valid_s5;
+  logic valid_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s1 <= det_loop_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  // state read, with the initial values for job 0 of a context
+  chan_cfg_t entry_cfg;
+  logic entry_context_start;
+
+  assign entry_cfg           = regs_active_cfg[det_loop_job.channel];
+  assign entry_context_start = (det_loop_job.age == '0);
+
+  channel_t channel_s1;
+  lock_state_e lock_state_s1;
+  logic [HOLDOFF_W-1:0] holdoff_s1;
+  logic [WINDOW_W-1:0] window_count_s1;
+  window_sum_t [SUMS-1:0] window_sum_s1;
+  logic errors_valid_s1;
+  errors_t errors_s1;
+  logic probe_running_s1;
+  probe_select_e probe_select_s1;
+  logic [PROBE_COUNT_W-1:0] probe_length_s1;
+  logic [PROBE_COUNT_W-1:0] probe_count_s1;
+  logic [PROBE_SUM_W-1:0] probe_sum_s1;
+
+  always_ff @(posedge clk) begin
+    if (det_loop_valid) begin
+      channel_s1       <= det_loop_job.channel;
+      errors_valid_s1  <= det_loop_errors_valid;
+      errors_s1        <= det_loop_errors;
+      probe_running_s1 <= probe_running[det_loop_job.channel];
+      probe_select_s1  <= entry_cfg.probe_select;
+      probe_length_s1  <= entry_cfg.probe_length;
+      probe_count_s1   <= probe_count[det_loop_job.channel];
+      probe_sum_s1     <= probe_sum[det_loop_job.channel];
+      if (entry_context_start) begin
+        lock_state_s1   <= LOCK_FREQ_ACQ;
+        holdoff_s1      <= HOLDOFF_START;
+        window_count_s1 <= '0;
+        window_sum_s1   <= '0;
+      end else begin
+        lock_state_s1   <= lock_state[det_loop_job.channel];
+        holdoff_s1      <= holdoff[det_loop_job.channel];
+        window_count_s1 <= window_count[det_loop_job.channel];
+        window_sum_s1   <= window_sum[det_loop_job.channel];
+      end
+    end
+  end
+
+  assign monitor_loop_lock_state_s1    = lock_state_s1;
+  assign monitor_loop_probe_running_s1 = probe_running_s1;
+  assign monitor_loop_probe_select_s1  = probe_select_s1;
+
+  // job class: frozen by the probe, held off, or accumulating
+  logic accumulate_s1;
+  logic [HOLDOFF_W-1:0] holdoff_next_s1;
+  logic probe_add_s1;
+  logic signed [ERR_W-1:0] probe_error_s1;
+  window_sum_t [SUMS-1:0] addend_s1;
+
+  always_comb begin
+    accumulate_s1   = !probe_running_s1 && (holdoff_s1 == '0) && errors_valid_s1;
+    holdoff_next_s1 = holdoff_s1;
+    if (!probe_running_s1 && (holdoff_s1 != '0)) begin
+      holdoff_next_s1 = holdoff_s1 - 1'b1;
+    end
+
+    addend_s1[SUM_FREQ] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.fdd) : '0;
+    addend_s1[SUM_TIMING] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.ted) : '0;
+    addend_s1[SUM_PHASE] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.ped) : '0;
+    addend_s1[SUM_MONITOR] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.monitor) : '0;
+
+    probe_add_s1 = probe_running_s1 && errors_valid_s1 && (probe_count_s1 != probe_length_s1);
+    unique case (probe_select_s1)
+      PROBE_TED: probe_error_s1 = errors_s1.ted;
+      PROBE_PED: probe_error_s1 = errors_s1.ped;
+      PROBE_FDD: probe_error_s1 = errors_s1.fdd;
+      PROBE_MONITOR: probe_error_s1 = errors_s1.monitor;
+    endcase
+  end
+
+  // low halves of the window sums and the probe sum
+  channel_t channel_s2;
+  lock_state_e lock_state_s2;
+  logic accumulate_s2;
+  logic [HOLDOFF_W-1:0] holdoff_s2;
+  logic [WINDOW_W-1:0] window_count_s2;
+  logic [SUMS-1:0][HALF_W:0] sum_low_s2;
+  logic [SUMS-1:0][HALF_W-1:0] sum_high_s2;
+  logic [SUMS-1:0][HALF_W-1:0] addend_high_s2;
+  logic probe_running_s2;
+  logic [PROBE_COUNT_W-1:0] probe_count_s2;
+  logic [PROBE_COUNT_W-1:0] probe_length_s2;
+  logic [PROBE_HALF_W:0] probe_low_s2;
+  logic [PROBE_HALF_W-1:0] probe_high_s2;
+  logic [PROBE_HALF_W-1:0] probe_addend_high_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      channel_s2       <= channel_s1;
+      lock_state_s2    <= lock_state_s1;
+      accumulate_s2    <= accumulate_s1;
+      holdoff_s2       <= holdoff_next_s1;
+      window_count_s2  <= window_count_s1 + WINDOW_W'(accumulate_s1);
+      probe_running_s2 <= probe_running_s1;
+      probe_count_s2   <= probe_count_s1 + PROBE_COUNT_W'(probe_add_s1);
+      probe_length_s2  <= probe_length_s1;
+      for (int k = 0; k < SUMS; k++) begin
+        sum_low_s2[k] <= {1'b0, window_sum_s1[k][HALF_W-1:0]} + {1'b0, addend_s1[k][HALF_W-1:0]};
+        sum_high_s2[k] <= window_sum_s1[k][LOCK_SUM_W-1:HALF_W];
+        addend_high_s2[k] <= addend_s1[k][LOCK_SUM_W-1:HALF_W];
+      end
+      if (probe_add_s1) begin
+        probe_low_s2 <= {1'b0, probe_sum_s1[PROBE_HALF_W-1:0]} + {1'b0, probe_error_s1};
+        probe_addend_high_s2 <= {PROBE_HALF_W{probe_error_s1[ERR_W-1]}};
+      end else begin
+        probe_low_s2         <= {1'b0, probe_sum_s1[PROBE_HALF_W-1:0]};
+        probe_addend_high_s2 <= '0;
+      end
+      probe_high_s2 <= probe_sum_s1[PROBE_SUM_W-1:PROBE_HALF_W];
+    end
+  end
+
+  // high halves with saturation
+  window_sum_t [SUMS-1:0] sum_raw_s2;
+  logic [SUMS-1:0] sum_overflow_s2;
+
+  always_comb begin
+    for (int k = 0; k < SUMS; k++) begin
+      sum_raw_s2[k] = {
+        sum_high_s2[k] + addend_high_s2[k] + HALF_W'(sum_low_s2[k][HALF_W]),
+        sum_low_s2[k][HALF_W-1:0]
+      };
+      sum_overflow_s2[k] = (sum_high_s2[k][HALF_W-1] == addend_high_s2[k][HALF_W-1])
+          && (sum_raw_s2[k][LOCK_SUM_W-1] != sum_high_s2[k][HALF_W-1]);
+    end
+  end
+
+  channel_t channel_s3;
+  lock_state_e lock_state_s3;
+  logic accumulate_s3;
+  logic [HOLDOFF_W-1:0] holdoff_s3;
+  logic [WINDOW_W-1:0] window_count_s3;
+  window_sum_t [SUMS-1:0] window_sum_s3;
+  logic probe_running_s3;
+  logic probe_done_s3;
+  logic [PROBE_COUNT_W-1:0] probe_count_s3;
+  logic [PROBE_SUM_W-1:0] probe_sum_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      channel_s3 <= channel_s2;
+      lock_state_s3 <= lock_state_s2;
+      accumulate_s3 <= accumulate_s2;
+      holdoff_s3 <= holdoff_s2;
+      window_count_s3 <= window_count_s2;
+      probe_running_s3 <= probe_running_s2;
+      probe_done_s3 <= probe_running_s2 && (probe_count_s2 == probe_length_s2);
+      probe_count_s3 <= probe_count_s2;
+      probe_sum_s3 <= {
+        probe_high_s2 + probe_addend_high_s2 + PROBE_HALF_W'(probe_low_s2[PROBE_HALF_W]),
+        probe_low_s2[PROBE_HALF_W-1:0]
+      };
+      for (int k = 0; k < SUMS; k++) begin
+        if (sum_overflow_s2[k]) begin
+          window_sum_s3[k] <= sum_high_s2[k][HALF_W-1] ? SUM_MIN : SUM_MAX;
+        end else begin
+          window_sum_s3[k] <= sum_raw_s2[k];
+        end
+      end
+    end
+  end
+
+  // magnitudes and window end
+  chan_cfg_t magnitude_cfg;
+  assign magnitude_cfg = regs_active_cfg[channel_s3];
+
+  channel_t channel_s4;
+  lock_state_e lock_state_s4;
+  logic judge_s4;
+  logic [HOLDOFF_W-1:0] holdoff_s4;
+  logic [WINDOW_W-1:0] window_count_s4;
+  window_sum_t [SUMS-1:0] window_sum_s4;
+  logic [SUMS-1:0][LOCK_SUM_W-1:0] magnitude_s4;
+  logic [SUMS-1:0][THRESHOLD_W-1:0] threshold_s4;
+  logic probe_running_s4;
+  logic probe_done_s4;
+  logic [PROBE_COUNT_W-1:0] probe_count_s4;
+  logic [PROBE_SUM_W-1:0] probe_sum_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      channel_s4                <= channel_s3;
+      lock_state_s4             <= lock_state_s3;
+      judge_s4                  <= accumulate_s3 && (window_count_s3 == magnitude_cfg.lock_window);
+      holdoff_s4                <= holdoff_s3;
+      window_count_s4           <= window_count_s3;
+      window_sum_s4             <= window_sum_s3;
+      threshold_s4[SUM_FREQ]    <= magnitude_cfg.freq_threshold;
+      threshold_s4[SUM_TIMING]  <= magnitude_cfg.timing_threshold;
+      threshold_s4[SUM_PHASE]   <= magnitude_cfg.phase_threshold;
+      threshold_s4[SUM_MONITOR] <= magnitude_cfg.false_threshold;
+      probe_running_s4          <= probe_running_s3;
+      probe_done_s4             <= probe_done_s3;
+      probe_count_s4            <= probe_count_s3;
+      probe_sum_s4              <= probe_sum_s3;
+      for (int k = 0; k < SUMS; k++) begin
+        magnitude_s4[k] <= window_sum_s3[k][LOCK_SUM_W-1] ? -window_sum_s3[k] : window_sum_s3[k];
+      end
+    end
+  end
+
+  // threshold compares
+  channel_t channel_s5;
+  lock_state_e lock_state_s5;
+  logic judge_s5;
+  logic [HOLDOFF_W-1:0] holdoff_s5;
+  logic [WINDOW_W-1:0] window_count_s5;
+  window_sum_t [SUMS-1:0] window_sum_s5;
+  logic [SUMS-1:0] below_s5;
+  logic probe_running_s5;
+  logic probe_done_s5;
+  logic [PROBE_COUNT_W-1:0] probe_count_s5;
+  logic [PROBE_SUM_W-1:0] probe_sum_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      channel_s5       <= channel_s4;
+      lock_state_s5    <= lock_state_s4;
+      judge_s5         <= judge_s4;
+      holdoff_s5       <= holdoff_s4;
+      window_count_s5  <= window_count_s4;
+      window_sum_s5    <= window_sum_s4;
+      probe_running_s5 <= probe_running_s4;
+      probe_done_s5    <= probe_done_s4;
+      probe_count_s5   <= probe_count_s4;
+      probe_sum_s5     <= probe_sum_s4;
+      for (int k = 0; k < SUMS; k++) begin
+        below_s5[k] <= (magnitude_s4[k] < LOCK_SUM_W'(threshold_s4[k]));
+      end
+    end
+  end
+
+  // window judgement
+  logic freq_good_s5;
+  logic timing_good_s5;
+  logic phase_good_s5;
+  logic false_lock_s5;
+  lock_state_e lock_state_next_s5;
+  logic reseed_s5;
+  logic lock_event_s5;
+  logic loss_event_s5;
+
+  assign freq_good_s5   = below_s5[SUM_FREQ];
+  assign timing_good_s5 = below_s5[SUM_TIMING];
+  assign phase_good_s5  = COHERENT ? below_s5[SUM_PHASE] : 1'b1;
+  assign false_lock_s5  = !below_s5[SUM_MONITOR] && timing_good_s5;
+
+  always_comb begin
+    lock_state_next_s5 = lock_state_s5;
+    reseed_s5          = 1'b0;
+    lock_event_s5      = 1'b0;
+    loss_event_s5      = 1'b0;
+    if (judge_s5) begin
+      case (lock_state_s5)
+        LOCK_FREQ_ACQ: begin
+          if (freq_good_s5) begin
+            lock_state_next_s5 = LOCK_SYNC_ACQ;
+          end
+        end
+        LOCK_SYNC_ACQ: begin
+          if (false_lock_s5) begin
+            reseed_s5 = 1'b1;
+          end else if (timing_good_s5 && phase_good_s5) begin
+            lock_state_next_s5 = LOCK_TRACK;
+            lock_event_s5      = 1'b1;
+          end
+        end
+        default: begin
+          if (false_lock_s5) begin
+            reseed_s5          = 1'b1;
+            loss_event_s5      = 1'b1;
+            lock_state_next_s5 = LOCK_SYNC_ACQ;
+          end else if (!timing_good_s5 || !phase_good_s5) begin
+            loss_event_s5      = 1'b1;
+            lock_state_next_s5 = LOCK_SYNC_ACQ;
+          end
+        end
+      endcase
+    end
+  end
+
+  channel_t channel_s6;
+  lock_state_e lock_state_s6;
+  logic [HOLDOFF_W-1:0] holdoff_s6;
+  logic [WINDOW_W-1:0] window_count_s6;
+  window_sum_t [SUMS-1:0] window_sum_s6;
+  logic reseed_s6;
+  logic lock_event_s6;
+  logic loss_event_s6;
+  logic probe_running_s6;
+  logic probe_done_s6;
+  logic [PROBE_COUNT_W-1:0] probe_count_s6;
+  logic [PROBE_SUM_W-1:0] probe_sum_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      channel_s6       <= channel_s5;
+      lock_state_s6    <= lock_state_next_s5;
+      holdoff_s6       <= reseed_s5 ? HOLDOFF_RESEED : holdoff_s5;
+      window_count_s6  <= judge_s5 ? '0 : window_count_s5;
+      window_sum_s6    <= judge_s5 ? '0 : window_sum_s5;
+      reseed_s6        <= reseed_s5;
+      lock_event_s6    <= lock_event_s5;
+      loss_event_s6    <= loss_event_s5;
+      probe_running_s6 <= probe_running_s5 && !probe_done_s5;
+      probe_done_s6    <= probe_done_s5;
+      probe_count_s6   <= probe_count_s5;
+      probe_sum_s6     <= probe_sum_s5;
+    end
+  end
+
+  assign monitor_loop_reseed_s6 = reseed_s6;
+
+  // state write-back
+  // commits and context starts only come while the channel has no job in
+  // flight, so they never meet a job write-back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_state    <= {NUM_CHANNELS{LOCK_FREQ_ACQ}};
+      holdoff       <= '0;
+      window_count  <= '0;
+      probe_running <= '0;
+      probe_count   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
+          holdoff[c]      <= HOLDOFF_START;
+          window_count[c] <= '0;
+        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+          holdoff[c]      <= holdoff_s6;
+          window_count[c] <= window_count_s6;
+        end
+
+        if (loop_monitor_context_start[c]) begin
+          lock_state[c] <= LOCK_FREQ_ACQ;
+        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+          lock_state[c] <= lock_state_s6;
+        end
+
+        if (commit_applied_r1[c]) begin
+          probe_running[c] <= regs_active_cfg[c].probe_enable;
+          probe_count[c]   <= '0;
+        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+          probe_running[c] <= probe_running_s6;
+          probe_count[c]   <= probe_count_s6;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
+        window_sum[c] <= '0;
+      end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+        window_sum[c] <= window_sum_s6;
+      end
+
+      if (commit_applied_r1[c]) begin
+        probe_sum[c] <= '0;
+      end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+        probe_sum[c] <= probe_sum_s6;
+      end
+    end
+  end
+
+  // events
+  logic probe_done_out;
+  channel_t probe_channel_out;
+  logic [PROBE_SUM_W-1:0] probe_sum_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      monitor_regs_lock       <= '0;
+      monitor_regs_loss       <= '0;
+      monitor_regs_false_lock <= '0;
+      probe_done_out          <= 1'b0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        monitor_regs_lock[c]       <= valid_s6 && lock_event_s6 && (channel_s6 == channel_t'(c));
+        monitor_regs_loss[c]       <= valid_s6 && loss_event_s6 && (channel_s6 == channel_t'(c));
+        monitor_regs_false_lock[c] <= valid_s6 && reseed_s6 && (channel_s6 == channel_t'(c));
+      end
+      probe_done_out <= valid_s6 && probe_done_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6 && probe_done_s6) begin
+      probe_channel_out <= channel_s6;
+      probe_sum_out     <= probe_sum_s6;
+    end
+  end
+
+  assign monitor_regs_probe.done    = probe_done_out;
+  assign monitor_regs_probe.channel = probe_channel_out;
+  assign monitor_regs_probe.sum     = probe_sum_out;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_status
+    assign monitor_regs_lock_state[c] = lock_state[c];
+  end
+
+  assign monitor_regs_probe_running = probe_running;
+
+endmodule

@@ -1,0 +1,443 @@
+module pg_loop_filters
+  import pg_pkg::*;
+#(
+    parameter bit COHERENT = 1'b1
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  chan_cfg_t     [NUM_CHANNELS-1:0]      regs_active_cfg,
+    input  logic          [NUM_CHANNELS-1:0]      regs_commit_applied,
+    input  logic                                  det_loop_valid,
+    input  job_t                                  det_loop_job,
+    input  logic                                  det_loop_errors_valid,
+    input  errors_t                               det_loop_errors,
+    input  logic                                  front_loop_read_valid,
+    input  channel_t                              front_loop_read_channel,
+    input  logic          [             1:0]      front_loop_read_slot,
+    output loop_apply_t                           loop_front_apply,
+    output logic                                  loop_sched_done_valid,
+    output channel_t                              loop_sched_done_channel,
+    output logic          [NUM_CHANNELS-1:0]      monitor_regs_lock,
+    output logic          [NUM_CHANNELS-1:0]      monitor_regs_loss,
+    output logic          [NUM_CHANNELS-1:0]      monitor_regs_false_lock,
+    output logic          [NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
+    output logic          [NUM_CHANNELS-1:0]      monitor_regs_probe_running,
+    output probe_result_t                         monitor_regs_probe
+);
+
+  localparam int unsigned RING_ENTRIES = LOOP_DELAY_JOBS + 1;
+  localparam int unsigned RING_W = $clog2(RING_ENTRIES);
+  localparam int unsigned GAIN_W = 32;
+  localparam int unsigned CLAMP_W = TIMING_DELTA_W - 2;
+  localparam logic signed [GAIN_W-1:0] CLAMP_MAX = TIMING_CLAMP;
+  localparam logic signed [GAIN_W-1:0] CLAMP_MIN = -TIMING_CLAMP;
+  localparam logic signed [GAIN_W:0] INTEGRATOR_MAX = (GAIN_W + 1)'((64'sd1 <<< (GAIN_W - 1)) - 1);
+  localparam logic signed [GAIN_W:0] INTEGRATOR_MIN = -(GAIN_W + 1)'(64'sd1 <<< (GAIN_W - 1));
+
+  // fields whose change at a commit starts a new context
+  typedef struct packed {
+    logic enable;
+    logic [PROFILE_W-1:0] profile;
+    logic [PULSES-1:0] detect_mask;
+    logic [PULSES-1:0] ted_mask;
+    logic [PULSES-1:0] ped_mask;
+    logic [PULSE_W-1:0] fdd_pulse;
+    logic [PULSE_W-1:0] monitor_pulse;
+    logic [SYMRATE_W-1:0] symrate_ksps;
+    logic [SPS_W-1:0] sps;
+  } context_key_t;
+
+  function automatic context_key_t context_key(input chan_cfg_t cfg);
+    context_key_t key;
+    key.enable        = cfg.enable;
+    key.profile       = cfg.profile;
+    key.detect_mask   = cfg.detect_mask;
+    key.ted_mask      = cfg.ted_mask;
+    key.ped_mask      = cfg.ped_mask;
+    key.fdd_pulse     = cfg.fdd_pulse;
+    key.monitor_pulse = cfg.monitor_pulse;
+    key.symrate_ksps  = cfg.symrate_ksps;
+    key.sps           = cfg.sps;
+    return key;
+  endfunction
+
+  // context start detection
+  context_key_t [NUM_CHANNELS-1:0] context_key_r1;
+  logic [NUM_CHANNELS-1:0] context_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_key_r1 <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        context_key_r1[c] <= context_key(regs_active_cfg[c]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      context_start[c] = (context_key(regs_active_cfg[c]) != context_key_r1[c]);
+    end
+  end
+
+  // lock monitor
+  lock_state_e monitor_loop_lock_state_s1;
+  logic monitor_loop_probe_running_s1;
+  probe_select_e monitor_loop_probe_select_s1;
+  logic monitor_loop_reseed_s6;
+
+  pg_lock_monitor #(
+      .COHERENT(COHERENT)
+  ) u_lock_monitor (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .regs_active_cfg              (regs_active_cfg),
+      .regs_commit_applied          (regs_commit_applied),
+      .loop_monitor_context_start   (context_start),
+      .det_loop_valid               (det_loop_valid),
+      .det_loop_job                 (det_loop_job),
+      .det_loop_errors_valid        (det_loop_errors_valid),
+      .det_loop_errors              (det_loop_errors),
+      .monitor_loop_lock_state_s1   (monitor_loop_lock_state_s1),
+      .monitor_loop_probe_running_s1(monitor_loop_probe_running_s1),
+      .monitor_loop_probe_select_s1 (monitor_loop_probe_select_s1),
+      .monitor_loop_reseed_s6       (monitor_loop_reseed_s6),
+      .monitor_regs_lock            (monitor_regs_lock),
+      .monitor_regs_loss            (monitor_regs_loss),
+      .monitor_regs_false_lock      (monitor_regs_false_lock),
+      .monitor_regs_lock_state      (monitor_regs_lock_state),
+      .monitor_regs_probe_running   (monitor_regs_probe_running),
+      .monitor_regs_probe           (monitor_regs_probe)
+  );
+
+  // stage valids
+  logic valid_s1;
+  logic valid_s2;
+  logic valid_s3;
+  logic valid_s4;
+  logic valid_s5;
+  logic valid_s6;
+  logic valid_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+      valid_s7 <= 1'b0;
+    end else begin
+      valid_s1 <= det_loop_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+      valid_s7 <= valid_s6;
+    end
+  end
+
+  // job entry
+  job_t job_s1;
+  logic errors_valid_s1;
+  errors_t errors_s1;
+
+  always_ff @(posedge clk) begin
+    if (det_loop_valid) begin
+      job_s1          <= det_loop_job;
+      errors_valid_s1 <= det_loop_errors_valid;
+      errors_s1       <= det_loop_errors;
+    end
+  end
+
+  // loop enables and gain selection from the lock state read at entry
+  chan_cfg_t select_cfg;
+  logic tracking_s1;
+  logic timing_update_s1;
+  logic freq_update_s1;
+  logic phase_update_s1;
+
+  assign select_cfg  = regs_active_cfg[job_s1.channel];
+  assign tracking_s1 = (monitor_loop_lock_state_s1 == LOCK_TRACK);
+
+  always_comb begin
+    timing_update_s1 = errors_valid_s1
+        && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_TED));
+    freq_update_s1 = errors_valid_s1
+        && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_FDD))
+        && (!COHERENT || (monitor_loop_lock_state_s1 == LOCK_FREQ_ACQ));
+    phase_update_s1 = COHERENT && errors_valid_s1
+        && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_PED))
+        && (monitor_loop_lock_state_s1 != LOCK_FREQ_ACQ);
+  end
+
+  job_t job_s2;
+  logic timing_update_s2;
+  logic freq_update_s2;
+  logic phase_update_s2;
+  errors_t errors_s2;
+  gain_t gain_timing_s2;
+  gain_t gain_freq_s2;
+  gain_t gain_phase_s2;
+  gain_t gain_phase_int_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      job_s2 <= job_s1;
+      timing_update_s2 <= timing_update_s1;
+      freq_update_s2 <= freq_update_s1;
+      phase_update_s2 <= phase_update_s1;
+      errors_s2 <= errors_s1;
+      gain_timing_s2 <= tracking_s1 ? select_cfg.gain_timing.track : select_cfg.gain_timing.acquire;
+      gain_freq_s2 <= tracking_s1 ? select_cfg.gain_freq.track : select_cfg.gain_freq.acquire;
+      gain_phase_s2 <= tracking_s1 ? select_cfg.gain_phase.track : select_cfg.gain_phase.acquire;
+      gain_phase_int_s2 <= tracking_s1 ? select_cfg.gain_phase_int.track
+                                       : select_cfg.gain_phase_int.acquire;
+    end
+  end
+
+  // gains, results in stage 5
+  logic signed [GAIN_W-1:0] timing_gain_s5;
+  logic signed [GAIN_W-1:0] freq_gain_s5;
+  logic signed [GAIN_W-1:0] phase_gain_s5;
+  logic signed [GAIN_W-1:0] phase_int_gain_s5;
+
+  pg_loop_gain #(
+      .RESULT_W(GAIN_W)
+  ) u_timing_gain (
+      .clk          (clk),
+      .load_products(valid_s2),
+      .load_sum     (valid_s3),
+      .load_result  (valid_s4),
+      .error        (errors_s2.ted),
+      .gain         (gain_timing_s2),
+      .result       (timing_gain_s5)
+  );
+
+  pg_loop_gain #(
+      .RESULT_W(GAIN_W)
+  ) u_freq_gain (
+      .clk          (clk),
+      .load_products(valid_s2),
+      .load_sum     (valid_s3),
+      .load_result  (valid_s4),
+      .error        (errors_s2.fdd),
+      .gain         (gain_freq_s2),
+      .result       (freq_gain_s5)
+  );
+
+  pg_loop_gain #(
+      .RESULT_W(GAIN_W)
+  ) u_phase_gain (
+      .clk          (clk),
+      .load_products(valid_s2),
+      .load_sum     (valid_s3),
+      .load_result  (valid_s4),
+      .error        (errors_s2.ped),
+      .gain         (gain_phase_s2),
+      .result       (phase_gain_s5)
+  );
+
+  pg_loop_gain #(
+      .RESULT_W(GAIN_W)
+  ) u_phase_int_gain (
+      .clk          (clk),
+      .load_products(valid_s2),
+      .load_sum     (valid_s3),
+      .load_result  (valid_s4),
+      .error        (errors_s2.ped),
+      .gain         (gain_phase_int_s2),
+      .result       (phase_int_gain_s5)
+  );
+
+  job_t job_s3;
+  job_t job_s4;
+  job_t job_s5;
+  logic [2:0] update_s3;
+  logic [2:0] update_s4;
+  logic [2:0] update_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      job_s3    <= job_s2;
+      update_s3 <= {timing_update_s2, freq_update_s2, phase_update_s2};
+    end
+    if (valid_s3) begin
+      job_s4    <= job_s3;
+      update_s4 <= update_s3;
+    end
+    if (valid_s4) begin
+      job_s5    <= job_s4;
+      update_s5 <= update_s4;
+    end
+  end
+
+  // loop state read, initial values for job 0
+  logic [NUM_CHANNELS-1:0][PHASE_W-1:0] loop_freq;
+  logic [NUM_CHANNELS-1:0][PHASE_W-1:0] loop_phase;
+  logic [NUM_CHANNELS-1:0][GAIN_W-1:0] loop_integrator;
+
+  chan_cfg_t read_state_cfg;
+  logic context_start_s4;
+  logic second_order_s5;
+  logic [PHASE_W-1:0] freq_s5;
+  logic [PHASE_W-1:0] phase_s5;
+  logic signed [GAIN_W-1:0] integrator_s5;
+  logic signed [GAIN_W:0] integrator_sum_s5;
+
+  assign read_state_cfg   = regs_active_cfg[job_s4.channel];
+  assign context_start_s4 = (job_s4.age == '0);
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      second_order_s5 <= read_state_cfg.phase_second_order;
+      if (context_start_s4) begin
+        freq_s5       <= read_state_cfg.freq_init;
+        phase_s5      <= '0;
+        integrator_s5 <= '0;
+      end else begin
+        freq_s5       <= loop_freq[job_s4.channel];
+        phase_s5      <= loop_phase[job_s4.channel];
+        integrator_s5 <= loop_integrator[job_s4.channel];
+      end
+    end
+  end
+
+  assign integrator_sum_s5 = (GAIN_W + 1)'(integrator_s5) + (GAIN_W + 1)'(phase_int_gain_s5);
+
+  // clamp, frequency, integrator and proportional phase
+  job_t job_s6;
+  logic second_order_s6;
+  logic phase_update_s6;
+  logic signed [CLAMP_W-1:0] timing_clamped_s6;
+  logic [PHASE_W-1:0] freq_s6;
+  logic [PHASE_W-1:0] phase_partial_s6;
+  logic signed [GAIN_W-1:0] integrator_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      job_s6          <= job_s5;
+      second_order_s6 <= second_order_s5;
+      phase_update_s6 <= update_s5[0];
+
+      if (!update_s5[2]) begin
+        timing_clamped_s6 <= '0;
+      end else if (timing_gain_s5 > CLAMP_MAX) begin
+        timing_clamped_s6 <= CLAMP_MAX[CLAMP_W-1:0];
+      end else if (timing_gain_s5 < CLAMP_MIN) begin
+        timing_clamped_s6 <= CLAMP_MIN[CLAMP_W-1:0];
+      end else begin
+        timing_clamped_s6 <= timing_gain_s5[CLAMP_W-1:0];
+      end
+
+      freq_s6 <= update_s5[1] ? freq_s5 + freq_gain_s5 : freq_s5;
+
+      phase_partial_s6 <= update_s5[0] ? phase_s5 + phase_gain_s5 : phase_s5;
+
+      if (!(update_s5[0] && second_order_s5)) begin
+        integrator_s6 <= integrator_s5;
+      end else if (integrator_sum_s5 > INTEGRATOR_MAX) begin
+        integrator_s6 <= INTEGRATOR_MAX[GAIN_W-1:0];
+      end else if (integrator_sum_s5 < INTEGRATOR_MIN) begin
+        integrator_s6 <= INTEGRATOR_MIN[GAIN_W-1:0];
+      end else begin
+        integrator_s6 <= integrator_sum_s5[GAIN_W-1:0];
+      end
+    end
+  end
+
+  // re-seed jump and integral phase term
+  chan_cfg_t jump_cfg;
+  assign jump_cfg = regs_active_cfg[job_s6.channel];
+
+  job_t job_s7;
+  loop_apply_t apply_s7;
+  logic signed [GAIN_W-1:0] integrator_s7;
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      job_s7 <= job_s6;
+      integrator_s7 <= integrator_s6;
+      apply_s7.freq <= freq_s6;
+      apply_s7.timing_delta  <= TIMING_DELTA_W'(timing_clamped_s6)
+          + (monitor_loop_reseed_s6 ? TIMING_DELTA_W'(jump_cfg.reseed_jump) : '0);
+      apply_s7.phase         <= (phase_update_s6 && second_order_s6)
+          ? phase_partial_s6 + integrator_s6 : phase_partial_s6;
+    end
+  end
+
+  // loop state and apply ring write-back
+  logic [RING_W-1:0] ring_entry_s7;
+  loop_apply_t [NUM_CHANNELS-1:0][RING_ENTRIES-1:0] apply_ring;
+  logic [NUM_CHANNELS-1:0][RING_ENTRIES-1:0] apply_ring_written;
+
+  assign ring_entry_s7 = job_s7.index[RING_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      loop_freq[job_s7.channel]                 <= apply_s7.freq;
+      loop_phase[job_s7.channel]                <= apply_s7.phase;
+      loop_integrator[job_s7.channel]           <= integrator_s7;
+      apply_ring[job_s7.channel][ring_entry_s7] <= apply_s7;
+    end
+  end
+
+  // an entry counts as written only within the current context, which is
+  // seen to start at the commit that starts it or when its job 0 writes
+  // back. A soft reset is not visible here, so until job 0 of such a context
+  // writes back the front end must use its own initial values for jobs 0
+  // to 2.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_ring_written <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (context_start[c]) begin
+          apply_ring_written[c] <= '0;
+        end else if (valid_s7 && (job_s7.channel == channel_t'(c))) begin
+          if (job_s7.age == '0) begin
+            apply_ring_written[c] <= RING_ENTRIES'(1);
+          end else begin
+            apply_ring_written[c][ring_entry_s7] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // front-end read
+  chan_cfg_t read_cfg;
+  assign read_cfg = regs_active_cfg[front_loop_read_channel];
+
+  always_ff @(posedge clk) begin
+    if (front_loop_read_valid) begin
+      if (apply_ring_written[front_loop_read_channel][front_loop_read_slot]
+          && !context_start[front_loop_read_channel]) begin
+        loop_front_apply <= apply_ring[front_loop_read_channel][front_loop_read_slot];
+      end else begin
+        loop_front_apply.timing_delta <= '0;
+        loop_front_apply.freq         <= read_cfg.freq_init;
+        loop_front_apply.phase        <= '0;
+      end
+    end
+  end
+
+  // write-back done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_sched_done_valid <= 1'b0;
+    end else begin
+      loop_sched_done_valid <= valid_s7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      loop_sched_done_channel <= job_s7.channel;
+    end
+  end
+
+endmodule
