@@ -227,7 +227,7 @@ when a field is out of range or when the totals over enabled channels would
 exceed 128,000 ksym/s or 512,000 kS/s, where a channel's input rate is
 ``floor(SYMRATE * SPS / 4096)``. The ranges are: ``SYMRATE`` 50 to 10,000,
 ``SPS`` 0x4000 to 0x8000, at most three distinct pulses among the TED mask,
-the FDD pulse and the monitor pulse, ``RESEED_JUMP`` at most ``2 * SPS * 16``
+the FDD pulse and the monitor pulse, ``RESEED_JUMP`` at most ``8 * SPS``
 (half a symbol), and ``LOCK_WINDOW`` at least 16. Ranges are checked only
 when the new configuration has ``enable`` set. A refused commit leaves the
 active configuration unchanged and records the reason.
