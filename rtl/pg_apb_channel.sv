@@ -1,0 +1,465 @@
+module pg_apb_channel
+  import pg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // register access
+    input  logic                  apb_write_valid,
+    input  logic [           5:0] apb_word,
+    input  logic [APB_DATA_W-1:0] apb_write_data,
+    output logic [APB_DATA_W-1:0] apb_read_data,
+
+    // admission
+    output logic           admission_request,
+    input  logic           admission_result_valid,
+    input  logic           admission_accept,
+    input  refuse_reason_e admission_reason,
+    input  logic           admission_new_context,
+    input  logic           admission_flush_needed,
+    output logic           admission_flushed,
+    input  chan_cfg_t      admission_cfg,
+
+    // configuration
+    output chan_cfg_t shadow_cfg,
+    output chan_cfg_t active_cfg,
+    output logic      commit_pending,
+
+    // unit controls
+    output logic regs_sched_hold,
+    output logic regs_context_start,
+    output logic regs_commit_applied,
+    output logic regs_ingress_accept,
+    output logic regs_ingress_flush,
+    output logic regs_egress_flush_request,
+    output logic regs_egress_discard,
+    input  logic egress_regs_flush_done,
+
+    // status inputs
+    input logic       [             1:0] sched_regs_in_flight,
+    input job_index_t                    sched_regs_job_index,
+    input logic       [FIFO_COUNT_W-1:0] fifo_regs_level,
+    input logic                          ingress_regs_drop,
+    input logic                          front_regs_slip,
+    input logic                          monitor_regs_lock,
+    input logic                          monitor_regs_loss,
+    input logic                          monitor_regs_false_lock,
+    input logic       [             1:0] monitor_regs_lock_state,
+    input logic                          monitor_regs_probe_running,
+    input logic                          monitor_regs_probe_done,
+    input logic       [ PROBE_SUM_W-1:0] monitor_regs_probe_sum,
+
+    output logic [7:0] channel_event
+);
+
+  // register words, byte offset / 4
+  localparam logic [5:0] WORD_CTRL = 6'h00;
+  localparam logic [5:0] WORD_SYMRATE = 6'h01;
+  localparam logic [5:0] WORD_SPS = 6'h02;
+  localparam logic [5:0] WORD_FREQ_INIT = 6'h03;
+  localparam logic [5:0] WORD_GAIN_TIMING_ACQ = 6'h04;
+  localparam logic [5:0] WORD_GAIN_TIMING_TRK = 6'h05;
+  localparam logic [5:0] WORD_GAIN_FREQ_ACQ = 6'h06;
+  localparam logic [5:0] WORD_GAIN_FREQ_TRK = 6'h07;
+  localparam logic [5:0] WORD_GAIN_PHASE_ACQ = 6'h08;
+  localparam logic [5:0] WORD_GAIN_PHASE_TRK = 6'h09;
+  localparam logic [5:0] WORD_GAIN_PHINT_ACQ = 6'h0A;
+  localparam logic [5:0] WORD_GAIN_PHINT_TRK = 6'h0B;
+  localparam logic [5:0] WORD_LOCK_WINDOW = 6'h0C;
+  localparam logic [5:0] WORD_FREQ_THRESHOLD = 6'h0D;
+  localparam logic [5:0] WORD_TIMING_THRESHOLD = 6'h0E;
+  localparam logic [5:0] WORD_PHASE_THRESHOLD = 6'h0F;
+  localparam logic [5:0] WORD_FALSE_THRESHOLD = 6'h10;
+  localparam logic [5:0] WORD_RESEED_JUMP = 6'h11;
+  localparam logic [5:0] WORD_PROBE = 6'h12;
+  localparam logic [5:0] WORD_CMD = 6'h20;
+  localparam logic [5:0] WORD_STATUS = 6'h21;
+  localparam logic [5:0] WORD_EVENT = 6'h22;
+  localparam logic [5:0] WORD_COMMIT_JOB = 6'h23;
+  localparam logic [5:0] WORD_DROP_COUNT = 6'h24;
+  localparam logic [5:0] WORD_SLIP_COUNT = 6'h25;
+  localparam logic [5:0] WORD_LOCK_COUNT = 6'h26;
+  localparam logic [5:0] WORD_LOSS_COUNT = 6'h27;
+  localparam logic [5:0] WORD_FALSE_COUNT = 6'h28;
+  localparam logic [5:0] WORD_JOB_COUNT = 6'h29;
+  localparam logic [5:0] WORD_PROBE_SUM_LO = 6'h2A;
+  localparam logic [5:0] WORD_PROBE_SUM_HI = 6'h2B;
+  localparam logic [5:0] WORD_FIFO_LEVEL = 6'h2C;
+  localparam logic [5:0] WORD_ACTIVE_CTRL = 6'h30;
+  localparam logic [5:0] WORD_ACTIVE_SYMRATE = 6'h31;
+  localparam logic [5:0] WORD_ACTIVE_SPS = 6'h32;
+
+  localparam int unsigned SETTLE_CYCLES = SLOT_CYCLES;
+  localparam int unsigned COUNTERS = 5;
+
+  typedef enum logic [2:0] {
+    CHANNEL_IDLE   = 3'd0,
+    CHANNEL_SETTLE = 3'd1,
+    CHANNEL_DRAIN  = 3'd2,
+    CHANNEL_FLUSH  = 3'd3,
+    CHANNEL_ADMIT  = 3'd4
+  } channel_state_e;
+
+  function automatic chan_cfg_t cfg_reset_value();
+    chan_cfg_t cfg;
+    cfg                 = '0;
+    cfg.sps             = SPS_W'(SPS_MIN);
+    cfg.lock_window     = 16'd64;
+    cfg.false_threshold = '1;
+    return cfg;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [APB_DATA_W-1:0] ctrl_word(input chan_cfg_t cfg);
+    logic [APB_DATA_W-1:0] word;
+    word        = '0;
+    word[0]     = cfg.enable;
+    word[2:1]   = cfg.profile;
+    word[7:4]   = cfg.detect_mask;
+    word[11:8]  = cfg.ted_mask;
+    word[15:12] = cfg.ped_mask;
+    word[17:16] = cfg.fdd_pulse;
+    word[19:18] = cfg.monitor_pulse;
+    word[20]    = cfg.phase_second_order;
+    word[27:24] = cfg.bm_shift;
+    return word;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] gain_word(input gain_t gain);
+    return APB_DATA_W'({gain.shift, gain.mantissa});
+  endfunction
+
+  function automatic gain_t gain_of_word(input logic [APB_DATA_W-1:0] word);
+    gain_t gain;
+    gain.mantissa = word[GAIN_MANT_W-1:0];
+    gain.shift    = word[GAIN_MANT_W+:GAIN_SHIFT_W];
+    return gain;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // shadow configuration
+  chan_cfg_t shadow_next;
+
+  always_comb begin
+    shadow_next = shadow_cfg;
+    case (apb_word)
+      WORD_CTRL: begin
+        shadow_next.enable             = apb_write_data[0];
+        shadow_next.profile            = apb_write_data[2:1];
+        shadow_next.detect_mask        = apb_write_data[7:4];
+        shadow_next.ted_mask           = apb_write_data[11:8];
+        shadow_next.ped_mask           = apb_write_data[15:12];
+        shadow_next.fdd_pulse          = apb_write_data[17:16];
+        shadow_next.monitor_pulse      = apb_write_data[19:18];
+        shadow_next.phase_second_order = apb_write_data[20];
+        shadow_next.bm_shift           = apb_write_data[27:24];
+      end
+      WORD_SYMRATE:          shadow_next.symrate_ksps = apb_write_data[SYMRATE_W-1:0];
+      WORD_SPS:              shadow_next.sps = apb_write_data[SPS_W-1:0];
+      WORD_FREQ_INIT:        shadow_next.freq_init = apb_write_data;
+      WORD_GAIN_TIMING_ACQ:  shadow_next.gain_timing.acquire = gain_of_word(apb_write_data);
+      WORD_GAIN_TIMING_TRK:  shadow_next.gain_timing.track = gain_of_word(apb_write_data);
+      WORD_GAIN_FREQ_ACQ:    shadow_next.gain_freq.acquire = gain_of_word(apb_write_data);
+      WORD_GAIN_FREQ_TRK:    shadow_next.gain_freq.track = gain_of_word(apb_write_data);
+      WORD_GAIN_PHASE_ACQ:   shadow_next.gain_phase.acquire = gain_of_word(apb_write_data);
+      WORD_GAIN_PHASE_TRK:   shadow_next.gain_phase.track = gain_of_word(apb_write_data);
+      WORD_GAIN_PHINT_ACQ:   shadow_next.gain_phase_int.acquire = gain_of_word(apb_write_data);
+      WORD_GAIN_PHINT_TRK:   shadow_next.gain_phase_int.track = gain_of_word(apb_write_data);
+      WORD_LOCK_WINDOW:      shadow_next.lock_window = apb_write_data[15:0];
+      WORD_FREQ_THRESHOLD:   shadow_next.freq_threshold = apb_write_data;
+      WORD_TIMING_THRESHOLD: shadow_next.timing_threshold = apb_write_data;
+      WORD_PHASE_THRESHOLD:  shadow_next.phase_threshold = apb_write_data;
+      WORD_FALSE_THRESHOLD:  shadow_next.false_threshold = apb_write_data;
+      WORD_RESEED_JUMP:      shadow_next.reseed_jump = apb_write_data[TIMING_DELTA_W-2:0];
+      WORD_PROBE: begin
+        shadow_next.probe_enable = apb_write_data[0];
+        shadow_next.probe_select = probe_select_e'(apb_write_data[2:1]);
+        shadow_next.probe_length = apb_write_data[31:16];
+      end
+      default:               ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_cfg <= cfg_reset_value();
+    end else if (apb_write_valid && (apb_word <= WORD_PROBE)) begin
+      shadow_cfg <= shadow_next;
+    end
+  end
+
+  // commands
+  logic command_commit;
+  logic command_reset;
+  logic command_clear;
+  logic [7:0] event_clear;
+
+  assign command_commit = apb_write_valid && (apb_word == WORD_CMD) && apb_write_data[0];
+  assign command_reset  = apb_write_valid && (apb_word == WORD_CMD) && apb_write_data[1];
+  assign command_clear  = apb_write_valid && (apb_word == WORD_CMD) && apb_write_data[2];
+  assign event_clear    = (apb_write_valid && (apb_word == WORD_EVENT)) ? apb_write_data[7:0] : '0;
+
+  // commit and soft reset sequencing
+  channel_state_e state;
+  logic [$clog2(SETTLE_CYCLES+1)-1:0] settle_count;
+  logic reset_pending;
+  logic reset_done;
+  logic drain_idle;
+  logic reset_complete;
+  logic flush_request;
+  logic commit_applied;
+  logic commit_refused;
+
+  assign drain_idle = (state == CHANNEL_DRAIN) && (sched_regs_in_flight == '0);
+  assign reset_complete = drain_idle && reset_pending;
+  assign flush_request = (state == CHANNEL_ADMIT) && admission_result_valid
+      && admission_flush_needed;
+  assign commit_applied = (state == CHANNEL_ADMIT) && admission_result_valid
+      && !admission_flush_needed && admission_accept;
+  assign commit_refused = (state == CHANNEL_ADMIT) && admission_result_valid
+      && !admission_flush_needed && !admission_accept;
+
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= CHANNEL_IDLE;
+      settle_count <= '0;
+    end else begin
+      case (state)
+        CHANNEL_IDLE: begin
+          settle_count <= '0;
+          if (reset_pending || commit_pending) begin
+            state <= CHANNEL_SETTLE;
+          end
+        end
+        CHANNEL_SETTLE: begin
+          settle_count <= settle_count + 1'b1;
+          if (settle_count == ($bits(settle_count))'(SETTLE_CYCLES - 1)) begin
+            state <= CHANNEL_DRAIN;
+          end
+        end
+        CHANNEL_DRAIN: begin
+          if (drain_idle) begin
+            if (reset_pending) begin
+              state <= commit_pending ? CHANNEL_DRAIN : CHANNEL_IDLE;
+            end else if (commit_pending) begin
+              state <= CHANNEL_ADMIT;
+            end else begin
+              state <= CHANNEL_IDLE;
+            end
+          end
+        end
+        CHANNEL_FLUSH: begin
+          if (egress_regs_flush_done) begin
+            state <= CHANNEL_ADMIT;
+          end
+        end
+        CHANNEL_ADMIT: begin
+          if (flush_request) begin
+            state <= CHANNEL_FLUSH;
+          end else if (admission_result_valid) begin
+            state <= CHANNEL_IDLE;
+          end
+        end
+        default: state <= CHANNEL_IDLE;
+      endcase
+    end
+  end
+
+  // partial output word sent for this commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admission_flushed <= 1'b0;
+    end else if ((state == CHANNEL_FLUSH) && egress_regs_flush_done) begin
+      admission_flushed <= 1'b1;
+    end else if (state == CHANNEL_IDLE) begin
+      admission_flushed <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending <= 1'b0;
+      reset_pending  <= 1'b0;
+      reset_done     <= 1'b0;
+    end else begin
+      commit_pending <= command_commit || (commit_pending && !commit_applied && !commit_refused);
+      reset_pending  <= command_reset || (reset_pending && !reset_complete);
+      if (command_reset) begin
+        reset_done <= 1'b0;
+      end else if (reset_complete) begin
+        reset_done <= 1'b1;
+      end
+    end
+  end
+
+  // active configuration, written only by an admitted commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_cfg <= cfg_reset_value();
+    end else if (commit_applied) begin
+      active_cfg <= admission_cfg;
+    end
+  end
+
+  // unit controls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_sched_hold           <= 1'b0;
+      regs_context_start        <= 1'b0;
+      regs_commit_applied       <= 1'b0;
+      regs_ingress_accept       <= 1'b0;
+      regs_ingress_flush        <= 1'b0;
+      regs_egress_flush_request <= 1'b0;
+      regs_egress_discard       <= 1'b0;
+    end else begin
+      regs_sched_hold           <= (state != CHANNEL_IDLE) || reset_pending || commit_pending
+          || command_reset || command_commit;
+      regs_context_start <= reset_complete || (commit_applied && admission_new_context);
+      regs_commit_applied <= commit_applied;
+      regs_ingress_flush        <= reset_complete
+          || (commit_applied && !active_cfg.enable && admission_cfg.enable);
+      regs_egress_flush_request <= (state == CHANNEL_FLUSH) && !egress_regs_flush_done;
+      regs_egress_discard <= command_reset || (reset_pending && !reset_complete);
+      regs_ingress_accept       <= (commit_applied ? admission_cfg.enable : active_cfg.enable)
+          && !command_reset && !(reset_pending && !reset_complete);
+    end
+  end
+
+  assign admission_request = (state == CHANNEL_ADMIT);
+
+  // commit record
+  refuse_reason_e refuse_reason;
+  job_index_t commit_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refuse_reason <= REFUSE_NONE;
+      commit_job    <= '0;
+    end else if (commit_refused) begin
+      refuse_reason <= admission_reason;
+    end else if (commit_applied) begin
+      commit_job <= admission_new_context ? '0 : sched_regs_job_index;
+    end
+  end
+
+  // events
+  logic [7:0] event_set;
+
+  assign event_set = {
+    monitor_regs_probe_done,
+    reset_complete,
+    ingress_regs_drop,
+    monitor_regs_false_lock,
+    monitor_regs_loss,
+    monitor_regs_lock,
+    commit_refused,
+    commit_applied
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      channel_event <= '0;
+    end else begin
+      channel_event <= (channel_event & ~event_clear) | event_set;
+    end
+  end
+
+  // saturating counters: drop, slip, lock, loss, false lock
+  logic [COUNTERS-1:0] counter_step;
+  logic [COUNTERS-1:0][APB_DATA_W-1:0] counter;
+
+  assign counter_step = {
+    monitor_regs_false_lock,
+    monitor_regs_loss,
+    monitor_regs_lock,
+    front_regs_slip,
+    ingress_regs_drop
+  };
+
+  for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter[i] <= '0;
+      end else if (command_clear) begin
+        counter[i] <= '0;
+      end else if (counter_step[i] && (counter[i] != '1)) begin
+        counter[i] <= counter[i] + 1'b1;
+      end
+    end
+  end
+
+  // probe result
+  logic [PROBE_SUM_W-1:0] probe_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_sum <= '0;
+    end else if (monitor_regs_probe_done) begin
+      probe_sum <= monitor_regs_probe_sum;
+    end
+  end
+
+  // read back
+  logic [APB_DATA_W-1:0] status_word;
+
+  assign status_word = APB_DATA_W'({
+    refuse_reason,
+    1'b0,
+    monitor_regs_probe_running,
+    monitor_regs_lock_state,
+    reset_done,
+    reset_pending,
+    commit_pending,
+    active_cfg.enable
+  });
+
+  always_comb begin
+    case (apb_word)
+      WORD_CTRL:             apb_read_data = ctrl_word(shadow_cfg);
+      WORD_SYMRATE:          apb_read_data = APB_DATA_W'(shadow_cfg.symrate_ksps);
+      WORD_SPS:              apb_read_data = APB_DATA_W'(shadow_cfg.sps);
+      WORD_FREQ_INIT:        apb_read_data = shadow_cfg.freq_init;
+      WORD_GAIN_TIMING_ACQ:  apb_read_data = gain_word(shadow_cfg.gain_timing.acquire);
+      WORD_GAIN_TIMING_TRK:  apb_read_data = gain_word(shadow_cfg.gain_timing.track);
+      WORD_GAIN_FREQ_ACQ:    apb_read_data = gain_word(shadow_cfg.gain_freq.acquire);
+      WORD_GAIN_FREQ_TRK:    apb_read_data = gain_word(shadow_cfg.gain_freq.track);
+      WORD_GAIN_PHASE_ACQ:   apb_read_data = gain_word(shadow_cfg.gain_phase.acquire);
+      WORD_GAIN_PHASE_TRK:   apb_read_data = gain_word(shadow_cfg.gain_phase.track);
+      WORD_GAIN_PHINT_ACQ:   apb_read_data = gain_word(shadow_cfg.gain_phase_int.acquire);
+      WORD_GAIN_PHINT_TRK:   apb_read_data = gain_word(shadow_cfg.gain_phase_int.track);
+      WORD_LOCK_WINDOW:      apb_read_data = APB_DATA_W'(shadow_cfg.lock_window);
+      WORD_FREQ_THRESHOLD:   apb_read_data = shadow_cfg.freq_threshold;
+      WORD_TIMING_THRESHOLD: apb_read_data = shadow_cfg.timing_threshold;
+      WORD_PHASE_THRESHOLD:  apb_read_data = shadow_cfg.phase_threshold;
+      WORD_FALSE_THRESHOLD:  apb_read_data = shadow_cfg.false_threshold;
+      WORD_RESEED_JUMP:      apb_read_data = APB_DATA_W'(shadow_cfg.reseed_jump);
+      WORD_PROBE: begin
+        apb_read_data = {
+          shadow_cfg.probe_length, 13'd0, shadow_cfg.probe_select, shadow_cfg.probe_enable
+        };
+      end
+      WORD_STATUS:           apb_read_data = status_word;
+      WORD_EVENT:            apb_read_data = APB_DATA_W'(channel_event);
+      WORD_COMMIT_JOB:       apb_read_data = commit_job;
+      WORD_DROP_COUNT:       apb_read_data = counter[0];
+      WORD_SLIP_COUNT:       apb_read_data = counter[1];
+      WORD_LOCK_COUNT:       apb_read_data = counter[2];
+      WORD_LOSS_COUNT:       apb_read_data = counter[3];
+      WORD_FALSE_COUNT:      apb_read_data = counter[4];
+      WORD_JOB_COUNT:        apb_read_data = sched_regs_job_index;
+      WORD_PROBE_SUM_LO:     apb_read_data = probe_sum[31:0];
+      WORD_PROBE_SUM_HI: begin
+        apb_read_data = {
+          {(64 - PROBE_SUM_W) {probe_sum[PROBE_SUM_W-1]}}, probe_sum[PROBE_SUM_W-1:32]
+        };
+      end
+      WORD_FIFO_LEVEL:       apb_read_data = APB_DATA_W'(fifo_regs_level);
+      WORD_ACTIVE_CTRL:      apb_read_data = ctrl_word(active_cfg);
+      WORD_ACTIVE_SYMRATE:   apb_read_data = APB_DATA_W'(active_cfg.symrate_ksps);
+      WORD_ACTIVE_SPS:       apb_read_data = APB_DATA_W'(active_cfg.sps);
+      default:               apb_read_data = '0;
+    endcase
+  end
+
+endmodule

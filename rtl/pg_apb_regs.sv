@@ -1,0 +1,324 @@
+module pg_apb_regs
+  import pg_pkg::*;
+#(
+    parameter bit COHERENT = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+    output logic                  irq,
+
+    output chan_cfg_t [NUM_CHANNELS-1:0] regs_active_cfg,
+    output profile_t  [    PROFILES-1:0] regs_profiles,
+    output logic      [NUM_CHANNELS-1:0] regs_sched_hold,
+    output logic      [NUM_CHANNELS-1:0] regs_context_start,
+    output logic      [NUM_CHANNELS-1:0] regs_commit_applied,
+    output logic      [NUM_CHANNELS-1:0] regs_ingress_accept,
+    output logic      [NUM_CHANNELS-1:0] regs_ingress_flush,
+    output logic      [NUM_CHANNELS-1:0] regs_egress_flush_request,
+    output logic      [NUM_CHANNELS-1:0] regs_egress_discard,
+    input  logic      [NUM_CHANNELS-1:0] egress_regs_flush_done,
+
+    input logic          [NUM_CHANNELS-1:0][             1:0] sched_regs_in_flight,
+    input job_index_t    [NUM_CHANNELS-1:0]                   sched_regs_job_index,
+    input logic          [NUM_CHANNELS-1:0][FIFO_COUNT_W-1:0] fifo_regs_level,
+    input logic          [NUM_CHANNELS-1:0]                   ingress_regs_drop,
+    input logic          [NUM_CHANNELS-1:0]                   front_regs_slip,
+    input logic          [NUM_CHANNELS-1:0]                   monitor_regs_lock,
+    input logic          [NUM_CHANNELS-1:0]                   monitor_regs_loss,
+    input logic          [NUM_CHANNELS-1:0]                   monitor_regs_false_lock,
+    input logic          [NUM_CHANNELS-1:0][             1:0] monitor_regs_lock_state,
+    input logic          [NUM_CHANNELS-1:0]                   monitor_regs_probe_running,
+    input probe_result_t                                      monitor_regs_probe
+);
+
+  localparam logic [31:0] BLOCK_ID = 32'h5047_4350;
+  localparam logic [31:0] BLOCK_BUILD = {16'd0, 8'(NUM_CHANNELS), 7'd0, COHERENT};
+
+  typedef enum logic [3:0] {
+    TARGET_NONE         = 4'd0,
+    TARGET_ID           = 4'd1,
+    TARGET_BUILD        = 4'd2,
+    TARGET_IRQ_ENABLE   = 4'd3,
+    TARGET_IRQ_CHANNELS = 4'd4,
+    TARGET_LOAD_SYMBOL  = 4'd5,
+    TARGET_LOAD_INPUT   = 4'd6,
+    TARGET_CHANNEL      = 4'd7,
+    TARGET_PROFILE      = 4'd8
+  } target_e;
+
+  // address decode, registered while PSEL is high; the address is stable
+  // from the setup phase, so the decode is ready in the first access cycle
+  target_e decode_target;
+  logic decode_writable;
+  logic decode_valid;
+  logic [CHANNEL_W-1:0] decode_channel;
+  logic [5:0] decode_channel_word;
+  logic [PROFILE_W-1:0] decode_profile;
+  logic [6:0] decode_profile_word;
+
+  target_e address_target;
+  logic address_writable;
+  logic [5:0] address_channel_word;
+  logic [7:0] address_profile_word;
+
+  assign address_channel_word = apb_paddr[7:2];
+  assign address_profile_word = apb_paddr[9:2];
+
+  always_comb begin
+    address_target   = TARGET_NONE;
+    address_writable = 1'b0;
+    case (apb_paddr[15:12])
+      4'h0: begin
+        case (apb_paddr[11:2])
+          10'h000: address_target = TARGET_ID;
+          10'h001: address_target = TARGET_BUILD;
+          10'h004: begin
+            address_target   = TARGET_IRQ_ENABLE;
+            address_writable = 1'b1;
+          end
+          10'h005: address_target = TARGET_IRQ_CHANNELS;
+          10'h006: address_target = TARGET_LOAD_SYMBOL;
+          10'h007: address_target = TARGET_LOAD_INPUT;
+          default: address_target = TARGET_NONE;
+        endcase
+      end
+      4'h1: begin
+        if (address_channel_word <= 6'h12) begin
+          address_target   = TARGET_CHANNEL;
+          address_writable = 1'b1;
+        end else if ((address_channel_word == 6'h20) || (address_channel_word == 6'h22)) begin
+          address_target   = TARGET_CHANNEL;
+          address_writable = 1'b1;
+        end else if ((address_channel_word >= 6'h21) && (address_channel_word <= 6'h2C)) begin
+          address_target = TARGET_CHANNEL;
+        end else if ((address_channel_word >= 6'h30) && (address_channel_word <= 6'h32)) begin
+          address_target = TARGET_CHANNEL;
+        end
+      end
+      4'h8: begin
+        if ((address_profile_word <= 8'd40)
+            || ((address_profile_word >= 8'd64) && (address_profile_word <= 8'd127))) begin
+          address_target   = TARGET_PROFILE;
+          address_writable = 1'b1;
+        end
+      end
+      default: address_target = TARGET_NONE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_valid        <= 1'b0;
+      decode_target       <= TARGET_NONE;
+      decode_writable     <= 1'b0;
+      decode_channel      <= '0;
+      decode_channel_word <= '0;
+      decode_profile      <= '0;
+      decode_profile_word <= '0;
+    end else begin
+      decode_valid <= apb_psel;
+      if (apb_psel) begin
+        decode_target       <= address_target;
+        decode_writable     <= address_writable;
+        decode_channel      <= apb_paddr[11:8];
+        decode_channel_word <= address_channel_word;
+        decode_profile      <= apb_paddr[11:10];
+        decode_profile_word <= address_profile_word[6:0];
+      end
+    end
+  end
+
+  // access: one wait state, PREADY in the second access cycle
+  logic access_first;
+  logic profile_locked_now;
+  logic [PROFILES-1:0] profile_locked;
+  logic access_error;
+  logic write_commit;
+
+  assign access_first = apb_psel && apb_penable && !apb_pready && decode_valid;
+  assign profile_locked_now = profile_locked[decode_profile];
+  assign access_error = (decode_target == TARGET_NONE)
+      || (apb_pwrite && !decode_writable)
+      || (apb_pwrite && (decode_target == TARGET_PROFILE) && profile_locked_now);
+  assign write_commit = access_first && apb_pwrite && !access_error;
+
+  // global registers
+  logic [7:0] irq_enable;
+  logic [NUM_CHANNELS-1:0] irq_channels;
+  logic [NUM_CHANNELS-1:0][7:0] channel_event;
+  logic [APB_DATA_W-1:0] load_symbol;
+  logic [APB_DATA_W-1:0] load_input;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable <= '0;
+    end else if (write_commit && (decode_target == TARGET_IRQ_ENABLE)) begin
+      irq_enable <= apb_pwdata[7:0];
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_irq
+    assign irq_channels[c] = |(channel_event[c] & irq_enable);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |irq_channels;
+    end
+  end
+
+  // channels
+  chan_cfg_t [NUM_CHANNELS-1:0] shadow_cfg;
+  logic [NUM_CHANNELS-1:0] commit_pending;
+  logic [NUM_CHANNELS-1:0][APB_DATA_W-1:0] channel_read_data;
+  logic [NUM_CHANNELS-1:0] admission_request;
+  logic [NUM_CHANNELS-1:0] admission_result_valid;
+  logic admission_accept;
+  refuse_reason_e admission_reason;
+  logic admission_new_context;
+  logic admission_flush_needed;
+  logic [NUM_CHANNELS-1:0] admission_flushed;
+  chan_cfg_t admission_cfg;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    logic channel_write;
+    logic probe_done;
+
+    assign channel_write = write_commit && (decode_target == TARGET_CHANNEL)
+        && (decode_channel == CHANNEL_W'(c));
+    assign probe_done = monitor_regs_probe.done && (monitor_regs_probe.channel == channel_t'(c));
+
+    pg_apb_channel u_channel (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .apb_write_valid           (channel_write),
+        .apb_word                  (decode_channel_word),
+        .apb_write_data            (apb_pwdata),
+        .apb_read_data             (channel_read_data[c]),
+        .admission_request         (admission_request[c]),
+        .admission_result_valid    (admission_result_valid[c]),
+        .admission_accept          (admission_accept),
+        .admission_reason          (admission_reason),
+        .admission_new_context     (admission_new_context),
+        .admission_flush_needed    (admission_flush_needed),
+        .admission_flushed         (admission_flushed[c]),
+        .admission_cfg             (admission_cfg),
+        .shadow_cfg                (shadow_cfg[c]),
+        .active_cfg                (regs_active_cfg[c]),
+        .commit_pending            (commit_pending[c]),
+        .regs_sched_hold           (regs_sched_hold[c]),
+        .regs_context_start        (regs_context_start[c]),
+        .regs_commit_applied       (regs_commit_applied[c]),
+        .regs_ingress_accept       (regs_ingress_accept[c]),
+        .regs_ingress_flush        (regs_ingress_flush[c]),
+        .regs_egress_flush_request (regs_egress_flush_request[c]),
+        .regs_egress_discard       (regs_egress_discard[c]),
+        .egress_regs_flush_done    (egress_regs_flush_done[c]),
+        .sched_regs_in_flight      (sched_regs_in_flight[c]),
+        .sched_regs_job_index      (sched_regs_job_index[c]),
+        .fifo_regs_level           (fifo_regs_level[c]),
+        .ingress_regs_drop         (ingress_regs_drop[c]),
+        .front_regs_slip           (front_regs_slip[c]),
+        .monitor_regs_lock         (monitor_regs_lock[c]),
+        .monitor_regs_loss         (monitor_regs_loss[c]),
+        .monitor_regs_false_lock   (monitor_regs_false_lock[c]),
+        .monitor_regs_lock_state   (monitor_regs_lock_state[c]),
+        .monitor_regs_probe_running(monitor_regs_probe_running[c]),
+        .monitor_regs_probe_done   (probe_done),
+        .monitor_regs_probe_sum    (monitor_regs_probe.sum),
+        .channel_event             (channel_event[c])
+    );
+  end
+
+  pg_admission u_admission (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .admission_request     (admission_request),
+      .admission_flushed     (admission_flushed),
+      .shadow_cfg            (shadow_cfg),
+      .active_cfg            (regs_active_cfg),
+      .admission_result_valid(admission_result_valid),
+      .admission_accept      (admission_accept),
+      .admission_reason      (admission_reason),
+      .admission_new_context (admission_new_context),
+      .admission_flush_needed(admission_flush_needed),
+      .admission_cfg         (admission_cfg),
+      .load_symbol           (load_symbol),
+      .load_input            (load_input)
+  );
+
+  // profiles, locked while an enabled active or pending configuration uses them
+  logic [APB_DATA_W-1:0] profile_read_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_locked <= '0;
+    end else begin
+      for (int p = 0; p < PROFILES; p++) begin
+        profile_locked[p] <= 1'b0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if ((regs_active_cfg[c].enable && (regs_active_cfg[c].profile == PROFILE_W'(p)))
+              || (commit_pending[c] && shadow_cfg[c].enable
+                  && (shadow_cfg[c].profile == PROFILE_W'(p)))) begin
+            profile_locked[p] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  pg_profile_store u_profile_store (
+      .clk                (clk),
+      .profile_write_valid(write_commit && (decode_target == TARGET_PROFILE)),
+      .profile_index      (decode_profile),
+      .profile_word       (decode_profile_word),
+      .profile_write_data (apb_pwdata),
+      .profile_read_data  (profile_read_data),
+      .regs_profiles      (regs_profiles)
+  );
+
+  // read data and completion
+  logic [APB_DATA_W-1:0] read_data;
+
+  always_comb begin
+    case (decode_target)
+      TARGET_ID:           read_data = BLOCK_ID;
+      TARGET_BUILD:        read_data = BLOCK_BUILD;
+      TARGET_IRQ_ENABLE:   read_data = APB_DATA_W'(irq_enable);
+      TARGET_IRQ_CHANNELS: read_data = APB_DATA_W'(irq_channels);
+      TARGET_LOAD_SYMBOL:  read_data = load_symbol;
+      TARGET_LOAD_INPUT:   read_data = load_input;
+      TARGET_CHANNEL:      read_data = channel_read_data[decode_channel];
+      TARGET_PROFILE:      read_data = profile_read_data;
+      default:             read_data = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_pready  <= 1'b0;
+      apb_pslverr <= 1'b0;
+      apb_prdata  <= '0;
+    end else begin
+      apb_pready  <= access_first;
+      apb_pslverr <= access_first && access_error;
+      if (access_first) begin
+        apb_prdata <= (apb_pwrite || access_error) ? '0 : read_data;
+      end
+    end
+  end
+
+endmodule

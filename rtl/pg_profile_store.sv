@@ -1,0 +1,101 @@
+module pg_profile_store
+  import pg_pkg::*;
+(
+    input logic clk,
+
+    input  logic                  profile_write_valid,
+    input  logic [ PROFILE_W-1:0] profile_index,
+    input  logic [           6:0] profile_word,
+    input  logic [APB_DATA_W-1:0] profile_write_data,
+    output logic [APB_DATA_W-1:0] profile_read_data,
+
+    output profile_t [PROFILES-1:0] regs_profiles
+);
+
+  localparam int unsigned TAP_WORD_FIRST = 1;
+  localparam int unsigned TAP_WORDS_PER_PULSE = TAPS / 2;
+  localparam int unsigned TABLE_WORD_FIRST = 64;
+
+  // profiles are storage like a memory: not reset, written before use
+  logic [PROFILES-1:0][127:0][APB_DATA_W-1:0] word_view;
+
+  for (genvar p = 0; p < PROFILES; p++) begin : g_profile
+    logic profile_selected;
+
+    assign profile_selected = profile_write_valid && (profile_index == PROFILE_W'(p));
+
+    // header
+    always_ff @(posedge clk) begin
+      if (profile_selected && (profile_word == 7'd0)) begin
+        regs_profiles[p].header.bits_per_symbol <= profile_write_data[1:0];
+        regs_profiles[p].header.num_states      <= profile_write_data[6:2];
+        regs_profiles[p].header.tilt_step       <= profile_write_data[11:8];
+      end
+    end
+
+    // taps, two per word
+    for (genvar pulse = 0; pulse < PULSES; pulse++) begin : g_pulse
+      for (genvar pair = 0; pair < TAP_WORDS_PER_PULSE; pair++) begin : g_pair
+        localparam int unsigned WORD = TAP_WORD_FIRST + TAP_WORDS_PER_PULSE * pulse + pair;
+
+        always_ff @(posedge clk) begin
+          if (profile_selected && (profile_word == 7'(WORD))) begin
+            regs_profiles[p].taps[pulse][2*pair]   <= profile_write_data[15:0];
+            regs_profiles[p].taps[pulse][2*pair+1] <= profile_write_data[31:16];
+          end
+        end
+      end
+    end
+
+    // branch table
+    for (genvar e = 0; e < STATES; e++) begin : g_state
+      for (genvar j = 0; j < BRANCHES; j++) begin : g_branch
+        localparam int unsigned WORD = TABLE_WORD_FIRST + BRANCHES * e + j;
+
+        always_ff @(posedge clk) begin
+          if (profile_selected && (profile_word == 7'(WORD))) begin
+            regs_profiles[p].table_entries[e][j].start_state <= profile_write_data[3:0];
+            regs_profiles[p].table_entries[e][j].symbol      <= profile_write_data[5:4];
+            for (int a = 0; a < PULSES; a++) begin
+              regs_profiles[p].table_entries[e][j].angle[a] <= profile_write_data[8+4*a+:4];
+            end
+          end
+        end
+      end
+    end
+
+    // read view
+    always_comb begin
+      word_view[p] = '0;
+      word_view[p][0] = APB_DATA_W'({
+        regs_profiles[p].header.tilt_step,
+        1'b0,
+        regs_profiles[p].header.num_states,
+        regs_profiles[p].header.bits_per_symbol
+      });
+      for (int pulse = 0; pulse < PULSES; pulse++) begin
+        for (int pair = 0; pair < TAP_WORDS_PER_PULSE; pair++) begin
+          word_view[p][TAP_WORD_FIRST+TAP_WORDS_PER_PULSE*pulse+pair] = {
+            regs_profiles[p].taps[pulse][2*pair+1], regs_profiles[p].taps[pulse][2*pair]
+          };
+        end
+      end
+      for (int e = 0; e < STATES; e++) begin
+        for (int j = 0; j < BRANCHES; j++) begin
+          word_view[p][TABLE_WORD_FIRST+BRANCHES*e+j] = APB_DATA_W'({
+            regs_profiles[p].table_entries[e][j].angle[3],
+            regs_profiles[p].table_entries[e][j].angle[2],
+            regs_profiles[p].table_entries[e][j].angle[1],
+            regs_profiles[p].table_entries[e][j].angle[0],
+            2'b00,
+            regs_profiles[p].table_entries[e][j].symbol,
+            regs_profiles[p].table_entries[e][j].start_state
+          });
+        end
+      end
+    end
+  end
+
+  assign profile_read_data = word_view[profile_index][profile_word];
+
+endmodule
