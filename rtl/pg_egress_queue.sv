@@ -14,6 +14,7 @@ module pg_egress_queue
 );
 
   localparam int unsigned POINTER_W = $clog2(EGRESS_QUEUE_BEATS);
+  localparam logic [POINTER_W-1:0] LAST_ENTRY = POINTER_W'(EGRESS_QUEUE_BEATS - 1);
 
   logic [EGRESS_QUEUE_BEATS-1:0][BEAT_W-1:0] entry_beat;
   logic [POINTER_W-1:0] write_pointer;
@@ -30,10 +31,10 @@ module pg_egress_queue
       queue_free <= EGRESS_QUEUE_W'(EGRESS_QUEUE_BEATS);
     end else begin
       if (packer_queue_push) begin
-        write_pointer <= write_pointer + POINTER_W'(1);
+        write_pointer <= (write_pointer == LAST_ENTRY) ? '0 : write_pointer + POINTER_W'(1);
       end
       if (queue_pop) begin
-        read_pointer <= read_pointer + POINTER_W'(1);
+        read_pointer <= (read_pointer == LAST_ENTRY) ? '0 : read_pointer + POINTER_W'(1);
       end
       queue_free <= queue_free - EGRESS_QUEUE_W'(packer_queue_push) + EGRESS_QUEUE_W'(queue_pop);
     end

@@ -88,8 +88,8 @@ package pg_pkg;
   // egress
   localparam int unsigned EGRESS_WORD_W = 32;
   localparam int unsigned EGRESS_COUNT_W = 6;
-  localparam int unsigned EGRESS_QUEUE_BEATS = 16;
-  localparam int unsigned EGRESS_QUEUE_W = 5;
+  localparam int unsigned EGRESS_QUEUE_BEATS = 48;
+  localparam int unsigned EGRESS_QUEUE_W = 6;
 
   // APB
   localparam int unsigned APB_ADDR_W = 16;

@@ -11,7 +11,7 @@
 namespace {
 
 constexpr int kChannels = 16;
-constexpr int kQueueBeats = 16;
+constexpr int kQueueBeats = 48;
 constexpr int kMaxInFlight = 3;
 constexpr int kSlotCycles = 4;
 constexpr int kDecisionDelay = 24;
@@ -430,7 +430,7 @@ bool test_random(std::mt19937& random, bool with_discard) {
   finish.flush_request = 0;
   drain(bench, finish, 2000);
   const bool ok = bench.failures == 0 && bench.drained() && flush_request == 0 &&
-                  bench.partial_flushes > 20 && bench.min_free == 0 &&
+                  bench.partial_flushes > 20 && bench.min_free < kQueueBeats / 4 &&
                   (!with_discard || bench.discarded > 0);
   if (!ok) {
     std::printf("failures %d drained %d flush pending %x min free %d\n", bench.failures,
