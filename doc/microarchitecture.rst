@@ -117,6 +117,8 @@ Viterbi context          64 rows x 320 bits, four rows a    ``pg_ram_1r1w``
                          channel
 previous filter outputs  flops
 profiles                 flops, written through APB
+output queue             48 beats of flops, one entry
+                         reserved per job in flight
 =======================  =================================  =================
 
 The wrappers map arrays above 4,096 bits to the PDK's fakeram and
