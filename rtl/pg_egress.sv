@@ -122,7 +122,7 @@ module pg_egress
   end
 
   // one entry stays reserved for every job in flight, and a decision push goes first
-  assign flush_space = {1'b0, queue_free} > sched_egress_in_flight_total;
+  assign flush_space = queue_free > sched_egress_in_flight_total;
   assign flush_push  = flush_found && flush_space && !decision_push;
 
   always_comb begin

@@ -78,7 +78,7 @@ module pg_egress_checker
 
   flush_within_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush_push |-> {1'b0, egress_sched_free} > sched_egress_in_flight_total && !decision_push);
+      flush_push |-> egress_sched_free > sched_egress_in_flight_total && !decision_push);
 
   flush_done_requested :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,77 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+.DEFAULT_GOAL := help
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+CXX ?= g++
+JOBS ?= $(shell nproc)
+export TMPDIR := /tmp
+
+RTL_F := rtl/pg_rtl.f
+SIM_F := rtl/pg_sim.f
+TOP := pg_cpm_demod
+MACROS := fakeram7_256x256 fakeregfile_64x64
+MACRO_MODELS := $(addprefix rtl/macros/,$(addsuffix .sv,$(MACROS)))
+BUILDS := coherent noncoherent
+coherent_PARAM := 1
+noncoherent_PARAM := 0
+
+UNIT_TESTS := unit-ingress unit-egress unit-scheduler unit-apb-regs \
+	unit-front-end unit-mf-bank unit-viterbi unit-loops
+MODEL_TESTS := unit-model unit-signal
+FORMAL_TARGETS := formal-scheduler formal-viterbi
+
+-include dv/unit/ingress/test.mk
+-include dv/unit/egress/test.mk
+-include dv/unit/scheduler/test.mk
+-include dv/unit/apb_regs/test.mk
+-include dv/unit/front_end/test.mk
+-include dv/unit/mf_bank/test.mk
+-include dv/unit/viterbi/test.mk
+-include dv/unit/loops/test.mk
+-include dv/tb/test.mk
+-include dv/tests/signal/test.mk
+-include dv/formal/scheduler/test.mk
+-include dv/formal/viterbi/test.mk
+-include dv/mutants/mutants.mk
+-include syn/syn.mk
+
+.PHONY: help lint elab test formal coverage coefficients sine-table \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "targets: lint elab test formal coverage mutants synth pnr coefficients sine-table"
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: | build
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GCOHERENT=$($*_PARAM) \
+		rtl/lint/waivers.vlt -f $(SIM_F) 2>&1 | tee build/lint-$*.log
+	$(SLANG) --top $(TOP) -G COHERENT=$($*_PARAM) -f $(RTL_F) $(MACRO_MODELS) 2>&1 \
+		| tee build/slang-$*.log
+	@grep -q "Build succeeded: 0 errors, 0 warnings" build/slang-$*.log
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p build/elab-$*
+	$(YOSYS) -q -l build/elab-$*/yosys.log -p "read_slang --top $(TOP) -G COHERENT=$($*_PARAM) \
+		-f $(RTL_F) $(MACRO_MODELS) $(addprefix --blackboxed-module ,$(MACROS)); \
+		tcl syn/elab_check.tcl"
+	@grep -q "Found and reported 0 problems" build/elab-$*/yosys.log
+
+test: $(UNIT_TESTS) $(MODEL_TESTS) test-top
+
+formal: $(FORMAL_TARGETS)
+
+coefficients:
+	$(PYTHON) scripts/gen_coefficients.py --out dv/tests/cases
+
+sine-table:
+	$(PYTHON) scripts/gen_sine_table.py --out rtl/pg_sine_table.sv
+
+build:
+	@mkdir -p build

@@ -1,0 +1,27 @@
+`verilator_config
+
+// package constants that only the documents and testbenches use
+lint_off -rule UNUSEDPARAM -file "*rtl/pg_pkg.sv"
+
+// the scheduler's channel count shadows the package constant so the proof can build four channels
+lint_off -rule VARHIDDEN -file "*rtl/pg_scheduler.sv" -match "*NUM_CHANNELS*"
+lint_off -rule VARHIDDEN -file "*dv/checkers/pg_scheduler_checker.sv" -match "*NUM_CHANNELS*"
+
+// each unit reads only its own fields of the shared configuration struct and job descriptor
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_*.sv" -match "*_cfg*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_*.sv" -match "*cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_*.sv" -match "*_job'*"
+
+// checkers observe only the fields their properties name
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/*.sv"
+
+// the branch metrics use only the on-time outputs of the filter bank
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_bmu.sv" -match "*mf_bmu_fresh*"
+
+// the detectors take the mid output from the stored symbol and ignore the survivor bookkeeping fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_error_detectors.sv" -match "*mf_bmu_fresh*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_error_detectors.sv" -match "*vit_det_branch*"
+
+// low bits dropped by the rounding shift and the top bits cleared by saturation
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_project.sv" -match "*sum_r3*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_project.sv" -match "*rounded*"

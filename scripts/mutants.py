@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+TABLE_FIELDS = ["id", "file", "line", "class", "old", "new", "test"]
+
+UNIT_TESTS = [
+    ("rtl/pg_ingress", "unit-ingress"),
+    ("rtl/pg_sample_fifo", "unit-ingress"),
+    ("rtl/pg_egress", "unit-egress"),
+    ("rtl/pg_scheduler", "unit-scheduler"),
+    ("rtl/pg_apb", "unit-apb-regs"),
+    ("rtl/pg_admission", "unit-apb-regs"),
+    ("rtl/pg_profile", "unit-apb-regs"),
+    ("rtl/pg_commit", "unit-apb-regs"),
+    ("rtl/pg_front", "unit-front-end"),
+    ("rtl/pg_nco", "unit-front-end"),
+    ("rtl/pg_farrow", "unit-front-end"),
+    ("rtl/pg_mf", "unit-mf-bank"),
+    ("rtl/pg_bmu", "unit-viterbi"),
+    ("rtl/pg_vit", "unit-viterbi"),
+    ("rtl/pg_error", "unit-loops"),
+    ("rtl/pg_det", "unit-loops"),
+    ("rtl/pg_loop", "unit-loops"),
+    ("rtl/pg_lock", "unit-loops"),
+]
+
+# fixed operator list, tried in this order from a per-row starting point
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (">>>", ">>"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|state|count|enable|credit|pending|hold|grant|ready|flush|full|"
+    r"empty|done|phase|spacing|flight|index|age|reset|discard|select")
+
+SKIP_LINE = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localparam|parameter|"
+                       r"typedef|assert|assume|cover|`|\)|\(|end|begin|case|default)")
+
+
+def unit_test(path):
+    for prefix, target in UNIT_TESTS:
+        if path.startswith(prefix):
+            return target
+    return None
+
+
+def rtl_files():
+    listed = subprocess.run(["git", "ls-files", "rtl/*.sv"], check=True, capture_output=True,
+                            text=True).stdout.split()
+    return sorted(p for p in listed if unit_test(p))
+
+
+def candidates():
+    rows = []
+    for path in rtl_files():
+        with open(path) as handle:
+            for number, text in enumerate(handle, start=1):
+                if SKIP_LINE.match(text) or not text.strip():
+                    continue
+                code = text.split("//")[0]
+                if not any(old in code for old, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                rows.append((path, number, kind, text.rstrip("\n")))
+    return rows
+
+
+def shuffled(lines, seed):
+    with tempfile.NamedTemporaryFile("wb", delete=False) as source:
+        source.write((str(seed) * 4096).encode())
+        source_name = source.name
+    try:
+        result = subprocess.run(["shuf", "--random-source", source_name], input="\n".join(lines),
+                                check=True, capture_output=True, text=True)
+    finally:
+        os.unlink(source_name)
+    return result.stdout.splitlines()
+
+
+def mutate(text, start):
+    code = text.split("//")[0]
+    for offset in range(len(OPERATORS)):
+        old, new = OPERATORS[(start + offset) % len(OPERATORS)]
+        position = code.find(old)
+        if position < 0:
+            continue
+        if old == "!" and code[position:position + 2] == "!=":
+            continue
+        return text[:position] + new + text[position + len(old):]
+    return None
+
+
+TABLE_NOTE = ("# deliberate test bugs: each row is applied to a copy of the tree under "
+              "build/mutants and never to the product RTL\n")
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(path, rows):
+    with open(path, "w", newline="") as handle:
+        handle.write(TABLE_NOTE)
+        writer = csv.DictWriter(handle, fieldnames=TABLE_FIELDS, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(arguments):
+    rows = read_table(arguments.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    wanted = {"control": arguments.count // 2, "data": arguments.count - arguments.count // 2}
+    keys = [f"{path}:{number}" for path, number, _, _ in pool]
+    order = shuffled(keys, arguments.seed)
+    by_key = {f"{path}:{number}": (path, number, kind, text) for path, number, kind, text in pool}
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    for key in order:
+        path, number, kind, text = by_key[key]
+        if wanted[kind] == 0:
+            continue
+        new = mutate(text, next_id)
+        if new is None:
+            continue
+        rows.append({"id": str(next_id), "file": path, "line": str(number), "class": kind,
+                     "old": text.strip(), "new": new.strip(), "test": unit_test(path)})
+        wanted[kind] -= 1
+        next_id += 1
+        if not any(wanted.values()):
+            break
+    write_table(arguments.table, rows)
+    print(f"{len(rows)} rows in {arguments.table}")
+
+
+def run_one(row, root, timeout):
+    work = os.path.join(root, "build", "mutants", f"m{int(row['id']):02d}")
+    shutil.rmtree(work, ignore_errors=True)
+    tracked = subprocess.run(["git", "ls-files"], check=True, capture_output=True,
+                             text=True).stdout.split()
+    for path in tracked:
+        os.makedirs(os.path.join(work, os.path.dirname(path)), exist_ok=True)
+        shutil.copy2(path, os.path.join(work, path))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line-gone", ""
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    try:
+        result = subprocess.run(["make", "-C", work, row["test"]], capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", ""
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "mutant.log"), "w") as handle:
+        handle.write(log)
+    summary = re.findall(r"^(?:\w+: )?(\d+) passed, (\d+) failed", log, re.M)
+    if "Assertion failed" in log or "watchdog" in log.lower() or any(int(f) > 0 for _, f in summary):
+        return "killed", ""
+    if result.returncode != 0 and not summary:
+        return "build-error", log[-400:]
+    if result.returncode == 0:
+        return "survived", ""
+    return "killed", ""
+
+
+def run(arguments):
+    rows = read_table(arguments.table)
+    if arguments.tests:
+        rows = [row for row in rows if row["test"] in arguments.tests.split(",")]
+    root = os.getcwd()
+    results = []
+    for row in rows:
+        outcome, detail = run_one(row, root, arguments.timeout)
+        results.append((row, outcome))
+        print(f"mutant {row['id']:>2} {row['test']:<16} {outcome} {row['file']}:{row['line']}")
+        if detail:
+            print(detail)
+    killed = sum(1 for _, outcome in results if outcome == "killed")
+    others = len(results) - killed
+    print(f"mutants: {killed} passed, {others} failed")
+    return 0 if others == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=20261220)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--tests", default="")
+    run_parser.add_argument("--timeout", type=int, default=600)
+    arguments = parser.parse_args()
+    if arguments.command == "draw":
+        draw(arguments)
+        return 0
+    return run(arguments)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
