@@ -14,7 +14,8 @@ OVERSAMPLE = 64
 TAPS = 20
 AMPLITUDE = 8192.0
 SPS_LIST = (4, 6, 8)
-LOCK_WINDOW = 64
+# eight windows fit in the 4,000-symbol acquisition budget
+LOCK_WINDOW = 496
 
 MODES = {
     "gmsk": dict(shape="gauss", length=4, bt=0.25, h=0.5, m=2,
@@ -26,6 +27,14 @@ MODES = {
 }
 
 LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3))
+
+# normalized bandwidths B T_s, acquisition then tracking. The phase loop
+# oscillates above about 5e-2 because of its delay of about seven symbols.
+LOOP_ACQ_TRK = dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(4e-2, 1e-2))
+
+# window limits: mean residual frequency in cycles per symbol, timing in
+# symbols, phase in radians
+LOCK_LIMITS = dict(freq=0.01, timing=0.1, phase=0.25)
 
 
 # frequency pulse and phase response
@@ -623,7 +632,9 @@ def build_mode(name, outdir, log):
     lines.append("# keys: mask and pulse fields as in CTRL; kp_* detector slopes at |r| = %d "
                  "in error units per input sample (ted, monitor, ted_nc of the noncoherent build), per radian (ped) and per "
                  "cycle per symbol (fdd); gamma_* step sizes in loop units per error unit; "
-                 "gain_* register values (mantissa 15:0, shift 20:16); threshold_* for a "
+                 "gain_* register values (mantissa 15:0, shift 20:16); *_acq and *_trk the "
+                 "acquisition and tracking gains at bandwidths bt_*_acq and bt_*_trk "
+                 "(phase2/phint2 second order, zeta 0.707); threshold_* for a "
                  "window of lock_window symbols" % AMPLITUDE)
     lines.append("amplitude %d" % AMPLITUDE)
     lines.append("tap_scale %.6f" % scale)
@@ -638,6 +649,9 @@ def build_mode(name, outdir, log):
         nc_shift += 1
     lines.append("bm_shift_nc %d" % nc_shift)
     lines.append("lock_window %d" % LOCK_WINDOW)
+    for loop_name, (acq, trk) in LOOP_ACQ_TRK.items():
+        lines.append("bt_%s_acq %g" % (loop_name, acq))
+        lines.append("bt_%s_trk %g" % (loop_name, trk))
     lines.append("kp_ped %.6g" % ped)
     lines.append("kp_fdd %.6g" % fdd)
     for sps in SPS_LIST:
@@ -659,19 +673,30 @@ def build_mode(name, outdir, log):
             put_gain("timing_nc_bt%g_sps%d" % (bw, sps), 4.0 * bw / (nc_q * 4.0 / sps) * 65536.0)
         for bw in LOOP_BANDWIDTHS["freq"]:
             put_gain("freq_bt%g_sps%d" % (bw, sps), 4.0 * bw / fdd * 2.0 ** 32 / sps)
+    cycles = 2.0 ** 32 / (2.0 * math.pi)
     for bw in LOOP_BANDWIDTHS["phase"]:
-        cycles = 2.0 ** 32 / (2.0 * math.pi)
         put_gain("phase_bt%g" % bw, 4.0 * bw / ped * cycles)
         k1, k2 = second_order(bw)
         put_gain("phase2_bt%g" % bw, k1 / ped * cycles)
         put_gain("phint2_bt%g" % bw, k2 / ped * cycles)
 
-    # lock thresholds over one window: mean residual frequency below 0.005
-    # cycles per symbol, timing within 0.1 symbol, phase within 0.25 rad
+    for stage, index in (("acq", 0), ("trk", 1)):
+        for sps in SPS_LIST:
+            bw = LOOP_ACQ_TRK["timing"][index]
+            put_gain("timing_%s_sps%d" % (stage, sps), 4.0 * bw / (ted_q * 4.0 / sps) * 65536.0)
+            put_gain("timing_nc_%s_sps%d" % (stage, sps), 4.0 * bw / (nc_q * 4.0 / sps) * 65536.0)
+            bw = LOOP_ACQ_TRK["freq"][index]
+            put_gain("freq_%s_sps%d" % (stage, sps), 4.0 * bw / fdd * 2.0 ** 32 / sps)
+        bw = LOOP_ACQ_TRK["phase"][index]
+        put_gain("phase_%s" % stage, 4.0 * bw / ped * cycles)
+        k1, k2 = second_order(bw)
+        put_gain("phase2_%s" % stage, k1 / ped * cycles)
+        put_gain("phint2_%s" % stage, k2 / ped * cycles)
+
     window = LOCK_WINDOW
-    lines.append("threshold_freq %d" % int(fdd * 0.005 * window))
-    lines.append("threshold_timing %d" % int(ted_q * 4.0 * 0.1 * window))
-    lines.append("threshold_phase %d" % int(ped * 0.25 * window))
+    lines.append("threshold_freq %d" % int(fdd * LOCK_LIMITS["freq"] * window))
+    lines.append("threshold_timing %d" % int(ted_q * 4.0 * LOCK_LIMITS["timing"] * window))
+    lines.append("threshold_phase %d" % int(ped * LOCK_LIMITS["phase"] * window))
     lines.append("threshold_false %d" % 0xFFFFFFFF)
 
     write_profile(os.path.join(outdir, "profile_%s.txt" % name), words, name)

@@ -151,11 +151,9 @@ double LoopSettings::number(const std::string& key) const {
   return result;
 }
 
-FloatConfig float_config(const LoopSettings& loop, int sps, const std::string& timing_bt,
-                         bool second_order, bool coherent) {
+FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, bool coherent) {
   FloatConfig c;
   c.coherent = coherent;
-  std::string suffix = "_sps" + std::to_string(sps);
   c.sps = sps;
   c.detect_mask = static_cast<unsigned>(loop.number("detect_mask"));
   c.ted_mask = static_cast<unsigned>(loop.number("ted_mask"));
@@ -164,20 +162,18 @@ FloatConfig float_config(const LoopSettings& loop, int sps, const std::string& t
   c.monitor_pulse = static_cast<int>(loop.number("monitor_pulse"));
   c.phase_second_order = second_order;
 
-  std::string timing_key = coherent ? "gamma_timing_bt" : "gamma_timing_nc_bt";
-  double timing = loop.number(timing_key + timing_bt + suffix) / 65536.0;
-  double freq = loop.number("gamma_freq_bt0.005" + suffix) / 4294967296.0;
-  double phase, phint = 0.0;
-  if (second_order) {
-    phase = loop.number("gamma_phase2_bt0.01") / 4294967296.0;
-    phint = loop.number("gamma_phint2_bt0.01") / 4294967296.0;
-  } else {
-    phase = loop.number("gamma_phase_bt0.01") / 4294967296.0;
+  const std::string suffix = "_sps" + std::to_string(sps);
+  const std::string timing = coherent ? "gamma_timing_" : "gamma_timing_nc_";
+  const std::string phase = second_order ? "gamma_phase2_" : "gamma_phase_";
+  const double word = 4294967296.0;
+  const char* stages[] = {"acq", "trk"};
+  for (int g = 0; g < 2; ++g) {
+    const std::string stage = stages[g];
+    c.timing_gain[g] = loop.number(timing + stage + suffix) / 65536.0;
+    c.freq_gain[g] = loop.number("gamma_freq_" + stage + suffix) / word;
+    c.phase_gain[g] = loop.number(phase + stage) / word;
+    c.phint_gain[g] = second_order ? loop.number("gamma_phint2_" + stage) / word : 0.0;
   }
-  c.timing_gain = {timing, timing};
-  c.freq_gain = {freq, freq};
-  c.phase_gain = {phase, phase};
-  c.phint_gain = {phint, phint};
 
   c.lock_window = static_cast<int>(loop.number("lock_window"));
   c.freq_threshold = loop.number("threshold_freq");
@@ -247,10 +243,10 @@ void FloatModel::run_job(double position, int64_t highest) {
 
   // timing estimate and slips
   tau_ += applied.delta;
-  if (tau_ >= 2.0 * step_) {
+  if (tau_ >= 4.0 * step_) {
     tau_ -= 4.0 * step_;
     ++slips_;
-  } else if (tau_ < -2.0 * step_) {
+  } else if (tau_ < -4.0 * step_) {
     tau_ += 4.0 * step_;
     ++slips_;
   }
@@ -380,8 +376,11 @@ void FloatModel::run_job(double position, int64_t highest) {
                         std::fabs(sum_timing_) < config_.timing_threshold;
       bool timing_good = std::fabs(sum_timing_) < config_.timing_threshold;
       bool phase_good = !config_.coherent || std::fabs(sum_phase_) < config_.phase_threshold;
+      bool frequency_good = std::fabs(sum_freq_) < config_.freq_threshold;
       if (lock_ == 0) {
-        if (std::fabs(sum_freq_) < config_.freq_threshold) lock_ = 1;
+        if (frequency_good) lock_ = 3;
+      } else if (lock_ == 3) {
+        if (frequency_good) lock_ = 1;
       } else if (lock_ == 1) {
         if (false_lock) {
           reseed = true;
@@ -413,13 +412,14 @@ void FloatModel::run_job(double position, int64_t highest) {
   LoopOut out{0.0, previous.nu, previous.theta};
   if (errors_valid) {
     int g = state == 2 ? 1 : 0;
+    int f = state == 0 ? 0 : 1;
     out.delta = std::clamp(config_.timing_gain[g] * e_ted, -1.0, 1.0);
-    if (state == 0 || !config_.coherent)
-      out.nu = wrap_cycles(previous.nu + config_.freq_gain[g] * e_fdd + 0.5) - 0.5;
-    if (state != 0 && config_.coherent) {
+    if (state == 0 || state == 3 || !config_.coherent)
+      out.nu = wrap_cycles(previous.nu + config_.freq_gain[f] * e_fdd + 0.5) - 0.5;
+    if ((state == 1 || state == 2) && config_.coherent) {
       double proportional = config_.phase_gain[g] * e_ped;
       if (config_.phase_second_order) {
-        integrator_ += config_.phint_gain[g] * e_ped;
+        integrator_ = std::clamp(integrator_ + config_.phint_gain[g] * e_ped, -0.5, 0.5);
         out.theta = wrap_cycles(previous.theta + proportional + integrator_);
       } else {
         out.theta = wrap_cycles(previous.theta + proportional);

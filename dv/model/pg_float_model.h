@@ -52,7 +52,7 @@ struct FloatConfig {
   bool phase_second_order = false;
   double freq_init = 0.0;  // cycles per sample
 
-  // index 0 acquisition, 1 tracking; step sizes per error unit
+  // index 0 acquisition, 1 tracking, step sizes per error unit
   std::array<double, 2> timing_gain{};  // input samples
   std::array<double, 2> freq_gain{};    // cycles per sample
   std::array<double, 2> phase_gain{};   // cycles
@@ -66,9 +66,8 @@ struct FloatConfig {
   double reseed_jump = 0.0;  // input samples
 };
 
-// loop gains and thresholds from a loop file; bandwidth keys as written there
-FloatConfig float_config(const LoopSettings& loop, int sps, const std::string& timing_bt,
-                         bool second_order, bool coherent = true);
+// acquisition and tracking gains and the lock thresholds of a loop file
+FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, bool coherent = true);
 
 struct FloatDecision {
   uint64_t symbol;
@@ -77,7 +76,7 @@ struct FloatDecision {
 
 struct FloatTrace {
   uint64_t job;
-  double tau;    // input samples, modulo one symbol
+  double tau;    // input samples, within one symbol either way
   double freq;   // cycles per symbol
   double phase;  // radians
   int lock;

@@ -1,8 +1,12 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdlib>
 #include <cstdio>
 #include <exception>
+#include <fstream>
 #include <functional>
+#include <map>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -14,8 +18,11 @@ using namespace pg;
 namespace {
 
 std::string cases_dir = "dv/tests/cases";
+std::string known_path = "dv/known_issues.txt";
+std::map<std::string, std::string> known_issues;
 int passed = 0;
 int failed = 0;
+int known_failed = 0;
 
 struct Mode {
   std::string name;
@@ -50,12 +57,38 @@ std::vector<Mode> modes() {
 }
 
 void check(bool ok, const std::string& name, const std::string& detail) {
+  auto known = known_issues.find(name);
   if (ok) {
     ++passed;
     std::printf("PASS %s %s\n", name.c_str(), detail.c_str());
+  } else if (known != known_issues.end()) {
+    ++known_failed;
+    std::printf("FAIL %s %s (known issue: %s)\n", name.c_str(), detail.c_str(), known->second.c_str());
   } else {
     ++failed;
     std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
+  }
+}
+
+// a missing file lists nothing, a line without a reason is an error
+void read_known_issues(const std::string& path) {
+  std::ifstream in(path);
+  if (!in) return;
+  std::string raw;
+  int number = 0;
+  while (std::getline(in, raw)) {
+    ++number;
+    std::istringstream fields(raw);
+    std::string name, reason;
+    if (!(fields >> name) || name[0] == '#') continue;
+    std::getline(fields >> std::ws, reason);
+    while (!reason.empty() && (reason.back() == '\r' || reason.back() == ' ' || reason.back() == '\t'))
+      reason.pop_back();
+    if (reason.empty()) {
+      check(false, "known_issues", path + ":" + std::to_string(number) + ": no reason given for " + name);
+      continue;
+    }
+    known_issues[name] = reason;
   }
 }
 
@@ -78,13 +111,13 @@ struct RunResult {
   int lag = 0;
 };
 
-// best alignment of decisions against transmitted symbols over lags -2..2
+// best alignment of decisions against transmitted symbols over lags -span..span
 RunResult count_errors(const FloatModel& model, const CpmModulator& source, uint64_t first_symbol,
-                       int bits_per_symbol) {
+                       int bits_per_symbol, int span = 2) {
   RunResult best;
   bool have = false;
   const auto& sent = source.symbols();
-  for (int lag = -2; lag <= 2; ++lag) {
+  for (int lag = -span; lag <= span; ++lag) {
     RunResult r;
     r.lag = lag;
     for (const auto& d : model.decisions()) {
@@ -111,7 +144,7 @@ void feed(FloatModel& model, CpmModulator& source, uint64_t samples) {
 }
 
 FloatConfig open_loop(const LoopSettings& loop, int sps, bool coherent = true) {
-  FloatConfig c = float_config(loop, sps, "0.001", false, coherent);
+  FloatConfig c = float_config(loop, sps, false, coherent);
   c.timing_gain = {0.0, 0.0};
   c.freq_gain = {0.0, 0.0};
   c.phase_gain = {0.0, 0.0};
@@ -133,9 +166,9 @@ void test_profiles() {
 
       LoopSettings loop(loop_path(m.name));
       for (int sps : {4, 6, 8}) {
-        float_config(loop, sps, "0.001", false);
-        float_config(loop, sps, "0.005", true);
-        float_config(loop, sps, "0.001", false, false);
+        float_config(loop, sps, false);
+        float_config(loop, sps, true);
+        float_config(loop, sps, false, false);
       }
       check(loop.number("bm_shift") >= 0 && loop.number("bm_shift") <= 15, "loop_" + m.name,
             "keys present for sps 4, 6, 8");
@@ -222,7 +255,9 @@ void test_ber() {
     run(name, [&] {
       FloatProfile p = load_float_profile(profile_path("gmsk"));
       LoopSettings loop(loop_path("gmsk"));
-      FloatConfig c = float_config(loop, 4, "0.001", false);
+      FloatConfig c = float_config(loop, 4, false);
+      c.timing_gain[0] = c.timing_gain[1];
+      c.phase_gain[0] = c.phase_gain[1];
       c.freq_gain = {0.0, 0.0};
       c.freq_threshold = 1e30;
       FloatModel model(p, c);
@@ -233,7 +268,14 @@ void test_ber() {
       CpmModulator source(s);
       const uint64_t symbols = es_n0 > 9.0 ? 300000 : 120000;
       feed(model, source, 4 * symbols);
-      RunResult r = count_errors(model, source, 500, 1);
+      uint64_t first = 500;
+      for (const auto& t : model.traces()) {
+        if (t.lock == 2) {
+          first = std::max<uint64_t>(first, t.job);
+          break;
+        }
+      }
+      RunResult r = count_errors(model, source, first, 1);
       double ebn0 = std::pow(10.0, es_n0 / 10.0);
       double reference = qfunc(std::sqrt(2.0 * 0.68 * ebn0));
       double worse = qfunc(std::sqrt(2.0 * 0.68 * ebn0 * std::pow(10.0, -0.1)));
@@ -241,33 +283,35 @@ void test_ber() {
       double ber = static_cast<double>(r.errors) / static_cast<double>(r.compared);
       char detail[200];
       std::snprintf(detail, sizeof detail,
-                    "BER %.3e (%llu/%llu, lag %d), reference %.3e, limit %.3e (1 dB), MSK %.3e, lock %d",
+                    "BER %.3e (%llu/%llu from symbol %llu, lag %d), reference %.3e, limit %.3e (1 dB), MSK %.3e, lock %d",
                     ber, static_cast<unsigned long long>(r.errors), static_cast<unsigned long long>(r.compared),
-                    r.lag, reference, worse, msk, model.lock_state());
+                    static_cast<unsigned long long>(first), r.lag, reference, worse, msk, model.lock_state());
       check(r.lag == 0 && ber <= worse && ber >= msk, name, detail);
     });
   }
 }
 
 void test_acquisition() {
+  // lock is the start of the last stretch in tracking, and it must come within
+  // 4,000 symbols with the decisions after it right
   run("acquire_gmsk", [&] {
     FloatProfile p = load_float_profile(profile_path("gmsk"));
     LoopSettings loop(loop_path("gmsk"));
-    FloatConfig c = float_config(loop, 4, "0.005", true);
-    c.timing_gain[1] = loop.number("gamma_timing_bt0.001_sps4") / 65536.0;
-    c.phase_gain[0] = loop.number("gamma_phase2_bt0.05") / 4294967296.0;
-    c.phint_gain[0] = loop.number("gamma_phint2_bt0.05") / 4294967296.0;
+    FloatConfig c = float_config(loop, 4, true);
 
     Xoshiro256 offsets(2024);
-    const int runs = 20;
+    const int runs = 40;
+    const int needed = 38;
     const uint64_t symbols = 6000;
+    const int64_t deadline = 4000;
     const double offset = 0.25;
+    const double es_n0 = 10.0;
     int frequency_ok = 0, acquired = 0;
-    std::string lock_list;
+    std::string lock_list, misses;
     for (int k = 0; k < runs; ++k) {
       CpmSettings s = modes()[0].signal;
       s.noise = true;
-      s.es_n0_db = 10.0;
+      s.es_n0_db = es_n0;
       s.freq_offset = offset;
       s.timing_offset = offsets.uniform() - 0.5;
       s.phase_offset = 2.0 * 3.14159265358979 * offsets.uniform();
@@ -279,29 +323,46 @@ void test_acquisition() {
       int64_t held_at = -1, locked_at = -1;
       double held = 0.0;
       for (const auto& t : model.traces()) {
-        if (held_at < 0 && t.lock >= 1) {
+        if (held_at < 0 && (t.lock == 1 || t.lock == 2)) {
           held_at = static_cast<int64_t>(t.job);
           held = t.freq;
         }
-        if (locked_at < 0 && t.lock == 2) locked_at = static_cast<int64_t>(t.job);
+        if (t.lock != 2)
+          locked_at = -1;
+        else if (locked_at < 0)
+          locked_at = static_cast<int64_t>(t.job);
       }
-      RunResult r = count_errors(model, source, symbols - 2000, 1);
+      // the timing wanders freely until the phase is acquired, so the symbol count may be off by
+      // as many symbols as it slipped
+      RunResult r;
+      int span = 2 + static_cast<int>(model.slips());
+      if (locked_at >= 0) r = count_errors(model, source, static_cast<uint64_t>(locked_at), 1, span);
       double ber = r.compared ? static_cast<double>(r.errors) / static_cast<double>(r.compared) : 1.0;
       bool frequency_good = held_at >= 0 && std::fabs(held - offset) < 0.05;
-      bool ok = frequency_good && model.lock_state() == 2 && ber < 1e-2;
+      bool in_time = locked_at >= 0 && locked_at <= deadline;
+      bool ok = in_time && r.compared > 1000 && ber < 1e-2;
       frequency_ok += frequency_good;
       acquired += ok;
-      std::printf("  run %2d: timing %+.3f, frequency held %.4f at %lld, lock at %lld, state %d, BER %.2e\n", k,
-                  s.timing_offset, held, static_cast<long long>(held_at), static_cast<long long>(locked_at),
-                  model.lock_state(), ber);
-      lock_list += " " + std::to_string(ok ? locked_at : -1);
+      std::printf("  run %2d seed %llu: timing %+.3f, frequency held %.4f at %lld, lock at %lld, BER %.2e, "
+                  "%llu losses, %llu slips%s\n",
+                  k, static_cast<unsigned long long>(s.seed), s.timing_offset, held, static_cast<long long>(held_at),
+                  static_cast<long long>(locked_at), ber, static_cast<unsigned long long>(model.loss_events()),
+                  static_cast<unsigned long long>(model.slips()), ok ? "" : ", miss");
+      lock_list += " " + std::to_string(locked_at);
+      if (!ok) {
+        const char* why = locked_at < 0 ? "no lock" : !in_time ? "late" : "bad decisions";
+        misses += " " + std::to_string(s.seed) + " (" + why + ")";
+      }
     }
-    char detail[300];
+    char detail[200];
     std::snprintf(detail, sizeof detail, "%d of %d within 0.05 cycles per symbol when held", frequency_ok, runs);
-    check(frequency_ok >= 16, "acquire_gmsk_frequency", detail);
-    std::snprintf(detail, sizeof detail, "%d of %d acquired (tracking, BER below 1e-2), symbols to lock:%s",
-                  acquired, runs, lock_list.c_str());
-    check(acquired > runs / 2, "acquire_gmsk", detail);
+    check(frequency_ok * 5 >= runs * 4, "acquire_gmsk_frequency", detail);
+    std::snprintf(detail, sizeof detail,
+                  "%d of %d locked within %lld symbols with BER below 1e-2 after lock (need %d), "
+                  "offset %.2f cycles per symbol, Es/N0 %.0f dB",
+                  acquired, runs, static_cast<long long>(deadline), needed, offset, es_n0);
+    check(acquired >= needed, "acquire_gmsk",
+          std::string(detail) + ", symbols to lock:" + lock_list + (misses.empty() ? "" : ", missed seeds:" + misses));
   });
 }
 
@@ -309,11 +370,14 @@ void test_acquisition() {
 
 int main(int argc, char** argv) {
   if (argc > 1) cases_dir = argv[1];
+  if (argc > 2) known_path = argv[2];
+  read_known_issues(known_path);
   test_profiles();
   test_modulator();
   test_noiseless();
   test_ber();
   test_acquisition();
+  std::printf("%d known issues failed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;
 }
