@@ -169,10 +169,10 @@ module pg_admission
     end
   end
 
-  // decide: a commit that disables the channel or starts a new context on
-  // an enabled channel is sent back once to flush the partial output word;
-  // range checks apply only to an enabled configuration and come ahead of
-  // the load checks
+  // decide: range checks apply only to an enabled configuration and come
+  // ahead of the load checks; a commit that passes them and disables the
+  // channel or starts a new context on an enabled channel is sent back once
+  // to flush the partial output word, so a refused commit never flushes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admission_accept       <= 1'b0;
@@ -183,10 +183,7 @@ module pg_admission
       admission_new_context  <= new_context;
       admission_flush_needed <= 1'b0;
       admission_accept       <= 1'b0;
-      if (flush_needed) begin
-        admission_reason       <= REFUSE_NONE;
-        admission_flush_needed <= 1'b1;
-      end else if (admission_cfg.enable && symrate_bad) begin
+      if (admission_cfg.enable && symrate_bad) begin
         admission_reason <= REFUSE_SYMRATE_RANGE;
       end else if (admission_cfg.enable && sps_bad) begin
         admission_reason <= REFUSE_SPS_RANGE;
@@ -200,6 +197,9 @@ module pg_admission
         admission_reason <= REFUSE_SYMBOL_LOAD;
       end else if (input_next > TOTAL_W'(TOTAL_INPUT_LIMIT_KSPS)) begin
         admission_reason <= REFUSE_INPUT_LOAD;
+      end else if (flush_needed) begin
+        admission_reason       <= REFUSE_NONE;
+        admission_flush_needed <= 1'b1;
       end else begin
         admission_reason <= REFUSE_NONE;
         admission_accept <= 1'b1;

@@ -307,13 +307,19 @@ module pg_apb_regs
     endcase
   end
 
+  // the reset also gates the flop output, so PREADY is low from the first
+  // edge of a reset even where simulation starts with the reset already low
+  logic pready_q;
+
+  assign apb_pready = pready_q && rst_n;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_pready  <= 1'b0;
+      pready_q    <= 1'b0;
       apb_pslverr <= 1'b0;
       apb_prdata  <= '0;
     end else begin
-      apb_pready  <= access_first;
+      pready_q    <= access_first;
       apb_pslverr <= access_first && access_error;
       if (access_first) begin
         apb_prdata <= (apb_pwrite || access_error) ? '0 : read_data;
