@@ -1,0 +1,577 @@
+#include "pg_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+namespace pg {
+
+int64_t rnd(int64_t x, int s) {
+  if (s <= 0) return x;
+  return (x + (int64_t(1) << (s - 1))) >> s;
+}
+
+int64_t sat(int64_t x, int w) {
+  const int64_t hi = (int64_t(1) << (w - 1)) - 1;
+  const int64_t lo = -(int64_t(1) << (w - 1));
+  return x > hi ? hi : (x < lo ? lo : x);
+}
+
+int64_t wrap(int64_t x, int w) {
+  const uint64_t mask = (uint64_t(1) << w) - 1;
+  uint64_t low = uint64_t(x) & mask;
+  if (low >> (w - 1)) return int64_t(low) - (int64_t(1) << w);
+  return int64_t(low);
+}
+
+int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x > hi ? hi : (x < lo ? lo : x); }
+
+bool beats(int64_t a, int64_t b) { return wrap(a - b, 16) > 0; }
+
+namespace {
+
+struct SineTable {
+  std::array<int16_t, 1024> cos_value{};
+  std::array<int16_t, 1024> sin_value{};
+  SineTable() {
+    const double pi = std::acos(-1.0);
+    for (unsigned a = 0; a < 1024; ++a) {
+      cos_value[a] = int16_t(std::round(32767.0 * std::cos(2.0 * pi * a / 1024.0)));
+      sin_value[a] = int16_t(std::round(32767.0 * std::sin(2.0 * pi * a / 1024.0)));
+    }
+  }
+};
+
+const SineTable &sine_table() {
+  static const SineTable table;
+  return table;
+}
+
+const int64_t kProjCos[8] = {16384, 15137, 11585, 6270, 0, -6270, -11585, -15137};
+const int64_t kProjSin[8] = {0, 6270, 11585, 15137, 16384, 15137, 11585, 6270};
+
+int64_t mod(int64_t x, int64_t m) {
+  int64_t r = x % m;
+  return r < 0 ? r + m : r;
+}
+
+}  // namespace
+
+int16_t cos_entry(unsigned address) { return sine_table().cos_value[address & 1023]; }
+int16_t sin_entry(unsigned address) { return sine_table().sin_value[address & 1023]; }
+
+unsigned sine_address(uint32_t angle) { return (((angle >> 21) + 1) >> 1) & 1023; }
+
+Cplx derotate(Cplx r, uint32_t angle) {
+  const unsigned address = sine_address(angle);
+  const int64_t c = cos_entry(address);
+  const int64_t s = sin_entry(address);
+  return {sat(rnd(r.i * c + r.q * s, 15), 16), sat(rnd(r.q * c - r.i * s, 15), 16)};
+}
+
+int64_t proj(int64_t vi, int64_t vq, unsigned angle) {
+  angle &= 15;
+  if (angle >= 8) return -proj(vi, vq, angle - 8);
+  return rnd(vi * kProjCos[angle] + vq * kProjSin[angle], 14);
+}
+
+unsigned tilt(int64_t symbol, unsigned tilt_step) {
+  return unsigned(mod(-mod(symbol, 16) * int64_t(tilt_step), 16));
+}
+
+int64_t farrow(int64_t xm, int64_t x0, int64_t x1, int64_t x2, uint32_t mu) {
+  const int64_t d3 = -xm + 3 * x0 - 3 * x1 + x2;
+  const int64_t d2 = 3 * xm - 6 * x0 + 3 * x1;
+  const int64_t d1 = -2 * xm - 3 * x0 + 6 * x1 - x2;
+  const int64_t d0 = 6 * x0;
+  const int64_t m = mu & 0xFFFF;
+  const int64_t h2 = ((d3 * m) >> 16) + d2;
+  const int64_t h1 = ((h2 * m) >> 16) + d1;
+  const int64_t h0 = ((h1 * m) >> 16) + d0;
+  return sat(rnd(h0 * 10923, 16), 16);
+}
+
+int64_t loop_gain(int64_t error, uint32_t gain_register) {
+  const int64_t mantissa = gain_register & 0xFFFF;
+  const int shift = (gain_register >> 16) & 31;
+  return sat(rnd(error * mantissa, shift), 32);
+}
+
+int16_t Profile::tap(unsigned pulse, unsigned t) const {
+  const uint32_t word = words[1 + 10 * pulse + t / 2];
+  return int16_t((t & 1) ? (word >> 16) : (word & 0xFFFF));
+}
+
+Branch Profile::branch(unsigned end_state, unsigned predecessor) const {
+  const uint32_t word = words[64 + 4 * end_state + predecessor];
+  Branch branch;
+  branch.start = word & 15;
+  branch.symbol = (word >> 4) & 3;
+  for (unsigned p = 0; p < 4; ++p) branch.angle[p] = (word >> (8 + 4 * p)) & 15;
+  return branch;
+}
+
+void Profile::write(uint32_t byte_offset, uint32_t data) { words[(byte_offset >> 2) & 255] = data; }
+
+std::string Profile::check() const {
+  if (bps() < 1 || bps() > 2) return "bits per symbol";
+  if (states() < 1 || states() > 16) return "number of states";
+  const unsigned branches = 1u << bps();
+  for (unsigned e = 0; e < states(); ++e)
+    for (unsigned j = 0; j < branches; ++j) {
+      Branch b = branch(e, j);
+      if (b.start >= states()) return "start state";
+      if (b.symbol >= branches) return "symbol";
+    }
+  return "";
+}
+
+Config::Config() {
+  reg[REG_SPS] = 0x4000;
+  reg[REG_LOCK_WINDOW] = 64;
+  reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+}
+
+bool Config::starts_context(const Config &before) const {
+  if (!enable()) return false;
+  if (!before.enable()) return true;
+  const uint32_t context_fields = 0x000F'FFF6u;
+  return ((reg[REG_CTRL] ^ before.reg[REG_CTRL]) & context_fields) || symrate() != before.symrate() ||
+         sps() != before.sps();
+}
+
+unsigned Config::refusal(uint32_t other_symbol_load, uint32_t other_input_load) const {
+  if (!enable()) return 0;
+  if (symrate() < 50 || symrate() > 10000) return 3;
+  if (sps() < 0x4000 || sps() > 0x8000) return 4;
+  const unsigned pulses = ted_mask() | (1u << fdd_pulse()) | (1u << monitor_pulse());
+  if (__builtin_popcount(pulses) > 3) return 5;
+  if (reseed_jump() > 8 * sps()) return 6;
+  if (lock_window() < 16) return 7;
+  if (other_symbol_load + symrate() > 128000) return 1;
+  if (other_input_load + input_rate() > 512000) return 2;
+  return 0;
+}
+
+ChannelModel::ChannelModel(bool coherent, const Config &config, const Profile &profile, bool start)
+    : coherent_(coherent), config_(config), profile_(profile) {
+  bps_ = profile_.bps();
+  states_ = profile_.states();
+  branches_ = 1u << bps_;
+  step_ = 4 * int64_t(config_.sps());
+  nu_ = config_.freq_init();
+  if (start && config_.probe_enable()) start_probe();
+}
+
+void ChannelModel::push(int16_t i, int16_t q) { input_.push_back({i, q}); }
+
+int64_t ChannelModel::position_of(uint64_t job) const {
+  if (job == 0) return 0;
+  const int64_t delta = job >= 3 ? loop_out_[job - 3].delta : 0;
+  return position_ + 4 * step_ + delta;
+}
+
+bool ChannelModel::ready() const {
+  const int64_t high = ((position_of(job_) + 3 * step_) >> 16) + 2;
+  return int64_t(input_.size()) > high;
+}
+
+Cplx ChannelModel::derotated(int64_t index) const {
+  return index < 0 ? Cplx{} : rotated_[size_t(index)];
+}
+
+Cplx ChannelModel::line(int64_t index) const { return index < 0 ? Cplx{} : line_[size_t(index)]; }
+
+Cplx ChannelModel::filter(unsigned pulse, int64_t symbol, int offset) const {
+  Cplx acc;
+  for (unsigned t = 0; t < 20; ++t) {
+    const Cplx z = line(4 * symbol + offset + t);
+    const int64_t g = profile_.tap(pulse, t);
+    acc.i += g * z.i;
+    acc.q += g * z.q;
+  }
+  return {sat(rnd(acc.i, 16), 18), sat(rnd(acc.q, 16), 18)};
+}
+
+void ChannelModel::matched_filters(int64_t symbol, FilterOutputs &out) const {
+  const unsigned fdd = 1u << config_.fdd_pulse();
+  const unsigned mon = 1u << config_.monitor_pulse();
+  const unsigned ontime = config_.detect_mask() | config_.ped_mask() | fdd | mon;
+  const unsigned early_late = config_.ted_mask() | fdd | mon;
+  out = FilterOutputs{};
+  for (unsigned p = 0; p < 4; ++p) {
+    if (ontime & (1u << p)) out.ontime[p] = filter(p, symbol, 0);
+    if (early_late & (1u << p)) {
+      out.early[p] = filter(p, symbol, -1);
+      out.late[p] = filter(p, symbol, 1);
+    }
+  }
+  out.mid = filter(config_.fdd_pulse(), symbol, 2);
+}
+
+void ChannelModel::viterbi(int64_t symbol, const FilterOutputs &fresh, JobTrace &job_trace) {
+  const unsigned detect = config_.detect_mask();
+  const unsigned t_now = tilt(symbol, profile_.tilt_step());
+  std::array<int64_t, 16> pm_next{};
+  std::array<int64_t, 16> pm_exact_next{};
+  std::array<int64_t, 4> bm_of{};
+  std::array<uint64_t, 16> survivor_next{};
+  std::array<unsigned, 16> winner_next{};
+  std::array<Cplx, 16> ref_next{};
+  std::array<Cplx, 16> start_ref_next{};
+
+  for (unsigned e = 0; e < states_; ++e) {
+    std::array<int64_t, 4> cand{};
+    std::array<Cplx, 4> reduced{};
+    std::array<Branch, 4> branch{};
+    for (unsigned j = 0; j < branches_; ++j) {
+      branch[j] = profile_.branch(e, j);
+      int64_t bm;
+      if (coherent_) {
+        int64_t lam = 0;
+        for (unsigned p = 0; p < 4; ++p)
+          if (detect & (1u << p))
+            lam += proj(fresh.ontime[p].i, fresh.ontime[p].q, branch[j].angle[p] + t_now);
+        bm = clamp(rnd(lam, int(config_.bm_shift())), -4095, 4095);
+      } else {
+        int64_t yi = 0, yq = 0;
+        for (unsigned p = 0; p < 4; ++p)
+          if (detect & (1u << p)) {
+            const unsigned a = (branch[j].angle[p] + t_now) & 15;
+            yi += proj(fresh.ontime[p].i, fresh.ontime[p].q, a);
+            yq += proj(fresh.ontime[p].i, fresh.ontime[p].q, (a + 4) & 15);
+          }
+        reduced[j] = {sat(rnd(yi, 4), 16), sat(rnd(yq, 4), 16)};
+        const Cplx &qs = ref_[branch[j].start];
+        const int64_t lam = qs.i * reduced[j].i + qs.q * reduced[j].q;
+        bm = clamp(rnd(lam, 15 + int(config_.bm_shift())), -4095, 4095);
+      }
+      job_trace.metrics[e][j] = bm;
+      bm_of[j] = bm;
+      cand[j] = wrap(pm_[branch[j].start] + bm, 16);
+    }
+
+    unsigned w = 0;
+    bool found = false;
+    for (unsigned j = 0; j < branches_ && !found; ++j) {
+      bool beaten = false;
+      for (unsigned k = 0; k < branches_; ++k)
+        if (k != j && pg::beats(cand[k], cand[j])) beaten = true;
+      if (!beaten) {
+        w = j;
+        found = true;
+      }
+    }
+    if (!found) spread_violation_ = true;
+
+    const unsigned s = branch[w].start;
+    pm_next[e] = cand[w];
+    pm_exact_next[e] = pm_exact_[s] + bm_of[w];
+    survivor_next[e] = (survivor_[s] << 2) | branch[w].symbol;
+    winner_next[e] = w;
+    if (!coherent_) {
+      const Cplx &q = ref_[s];
+      ref_next[e] = {sat(q.i + rnd(reduced[w].i - q.i, 3), 16), sat(q.q + rnd(reduced[w].q - q.q, 3), 16)};
+      start_ref_next[e] = q;
+    }
+  }
+
+  unsigned best = 0;
+  bool found = false;
+  for (unsigned e = 0; e < states_ && !found; ++e) {
+    bool beaten = false;
+    for (unsigned k = 0; k < states_; ++k)
+      if (k != e && pg::beats(pm_next[k], pm_next[e])) beaten = true;
+    if (!beaten) {
+      best = e;
+      found = true;
+    }
+  }
+  if (!found) spread_violation_ = true;
+  int64_t low = pm_exact_next[0], high = pm_exact_next[0];
+  for (unsigned e = 1; e < states_; ++e) {
+    low = std::min(low, pm_exact_next[e]);
+    high = std::max(high, pm_exact_next[e]);
+  }
+  max_spread_ = std::max(max_spread_, high - low);
+  if (high - low > 32767) spread_violation_ = true;
+  for (unsigned e = 0; e < states_; ++e) pm_exact_next[e] -= low;
+
+  // depth one uses the predecessor index stored before this update
+  const unsigned depth_state = profile_.branch(best, winner_next[best]).start;
+  const Branch depth_branch = profile_.branch(depth_state, winner_[depth_state]);
+  const unsigned t_before = tilt(symbol - 1, profile_.tilt_step());
+  for (unsigned p = 0; p < 4; ++p) depth_one_[p] = (depth_branch.angle[p] + t_before) & 15;
+  depth_one_ref_ = start_ref_[depth_state];
+
+  pm_ = pm_next;
+  pm_exact_ = pm_exact_next;
+  survivor_ = survivor_next;
+  winner_ = winner_next;
+  ref_ = ref_next;
+  start_ref_ = start_ref_next;
+
+  job_trace.best_state = best;
+  job_trace.depth_one_angle = depth_one_;
+  if (symbol >= 31) {
+    const uint8_t decision = uint8_t(survivor_[best] >> 62) & uint8_t(branches_ - 1);
+    job_trace.decision = decision;
+    emit(decision);
+  }
+}
+
+Errors ChannelModel::detectors(const FilterOutputs &fresh) {
+  Errors err;
+  const FilterOutputs &prev = previous_;
+  auto late_minus_early = [&](unsigned p) {
+    return Cplx{prev.late[p].i - prev.early[p].i, prev.late[p].q - prev.early[p].q};
+  };
+
+  int64_t dyi = 0, dyq = 0, ted = 0;
+  for (unsigned p = 0; p < 4; ++p)
+    if (config_.ted_mask() & (1u << p)) {
+      const Cplx dl = late_minus_early(p);
+      ted += proj(dl.i, dl.q, depth_one_[p]);
+      dyi += proj(dl.i, dl.q, depth_one_[p]);
+      dyq += proj(dl.i, dl.q, (depth_one_[p] + 4) & 15);
+    }
+  if (coherent_) {
+    err.ted = sat(ted, 24);
+    int64_t ped = 0;
+    for (unsigned p = 0; p < 4; ++p)
+      if (config_.ped_mask() & (1u << p))
+        ped += proj(prev.ontime[p].i, prev.ontime[p].q, (depth_one_[p] + 4) & 15);
+    err.ped = sat(ped, 24);
+  } else {
+    err.ted = sat(rnd(depth_one_ref_.i * dyi + depth_one_ref_.q * dyq, 15), 24);
+    err.ped = 0;
+  }
+
+  const unsigned f = config_.fdd_pulse();
+  const Cplx x0 = prev.mid;
+  const Cplx d0{fresh.early[f].i - prev.late[f].i, fresh.early[f].q - prev.late[f].q};
+  const Cplx x1 = fresh.ontime[f];
+  const Cplx d1{fresh.late[f].i - fresh.early[f].i, fresh.late[f].q - fresh.early[f].q};
+  err.fdd = sat(rnd(x0.i * d0.q - x0.q * d0.i + x1.i * d1.q - x1.q * d1.i, 16), 24);
+
+  const unsigned m = config_.monitor_pulse();
+  const unsigned am = depth_one_[m];
+  const Cplx dl = late_minus_early(m);
+  const int64_t mdyi = proj(dl.i, dl.q, am);
+  const int64_t mdyq = proj(dl.i, dl.q, (am + 4) & 15);
+  const int64_t yi = proj(prev.ontime[m].i, prev.ontime[m].q, am);
+  const int64_t yq = proj(prev.ontime[m].i, prev.ontime[m].q, (am + 4) & 15);
+  err.monitor = sat(rnd(monitor_ref_.i * mdyi + monitor_ref_.q * mdyq, 16), 24);
+  monitor_ref_ = {sat(monitor_ref_.i + rnd(yi - monitor_ref_.i, 3), 20),
+                  sat(monitor_ref_.q + rnd(yq - monitor_ref_.q, 3), 20)};
+  return err;
+}
+
+bool ChannelModel::monitor(const Errors &errors, bool valid) {
+  if (probe_running_) return false;
+  if (holdoff_ != 0) {
+    --holdoff_;
+    return false;
+  }
+  if (!valid) return false;
+  sum_f_ = sat(sum_f_ + errors.fdd, 40);
+  sum_t_ = sat(sum_t_ + errors.ted, 40);
+  sum_p_ = sat(sum_p_ + errors.ped, 40);
+  sum_m_ = sat(sum_m_ + errors.monitor, 40);
+  if (++window_count_ < config_.lock_window()) return false;
+
+  const int64_t af = std::abs(sum_f_), at = std::abs(sum_t_), ap = std::abs(sum_p_), am = std::abs(sum_m_);
+  sum_f_ = sum_t_ = sum_p_ = sum_m_ = 0;
+  window_count_ = 0;
+  const bool timing_good = at < int64_t(config_.reg[REG_TIMING_THRESHOLD]);
+  const bool phase_good = !coherent_ || ap < int64_t(config_.reg[REG_PHASE_THRESHOLD]);
+  const bool false_lock = am >= int64_t(config_.reg[REG_FALSE_THRESHOLD]) && timing_good;
+  bool reseed = false;
+  switch (lock_) {
+    case 0:
+      if (af < int64_t(config_.reg[REG_FREQ_THRESHOLD])) lock_ = 3;
+      break;
+    case 3:
+      if (af < int64_t(config_.reg[REG_FREQ_THRESHOLD])) lock_ = 1;
+      break;
+    case 1:
+      if (false_lock) {
+        reseed = true;
+      } else if (timing_good && phase_good) {
+        lock_ = 2;
+        ++locks_;
+      }
+      break;
+    case 2:
+      if (false_lock) {
+        reseed = true;
+        ++losses_;
+        lock_ = 1;
+      } else if (!timing_good || !phase_good) {
+        ++losses_;
+        lock_ = 1;
+      }
+      break;
+  }
+  if (reseed) {
+    ++false_locks_;
+    holdoff_ = 8;
+  }
+  return reseed;
+}
+
+LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid, bool reseed) {
+  LoopOutputs out;
+  out.nu = nu_;
+  out.theta = theta_;
+  if (!valid) return out;
+
+  const auto gain = [&](unsigned acquire_reg, int64_t e) {
+    const bool tracking = acquire_reg == REG_GAIN_FREQ_ACQ ? lock != 0 : lock == 2;
+    return loop_gain(e, config_.reg[tracking ? acquire_reg + 1 : acquire_reg]);
+  };
+  const bool probing = probe_running_;
+  const unsigned probe = config_.probe_select();
+
+  if (!(probing && probe == 0)) {
+    out.delta = clamp(gain(REG_GAIN_TIMING_ACQ, errors.ted), -65536, 65536);
+    if (reseed) out.delta += config_.reseed_jump();
+  }
+  if ((!coherent_ || lock == 0 || lock == 3) && !(probing && probe == 2))
+    nu_ = uint32_t(uint64_t(nu_) + uint64_t(gain(REG_GAIN_FREQ_ACQ, errors.fdd)));
+  if (coherent_ && (lock == 1 || lock == 2) && !(probing && probe == 1)) {
+    const int64_t proportional = gain(REG_GAIN_PHASE_ACQ, errors.ped);
+    if (config_.second_order()) {
+      integrator_ = sat(integrator_ + gain(REG_GAIN_PHINT_ACQ, errors.ped), 32);
+      theta_ = uint32_t(uint64_t(theta_) + uint64_t(proportional) + uint64_t(integrator_));
+    } else {
+      theta_ = uint32_t(uint64_t(theta_) + uint64_t(proportional));
+    }
+  }
+  out.nu = nu_;
+  out.theta = theta_;
+  return out;
+}
+
+void ChannelModel::emit(uint8_t decision) {
+  const uint32_t symbol = uint32_t(decisions_.size());
+  decisions_.push_back(decision);
+  if (partial_.count == 0) {
+    partial_.first = symbol;
+    partial_.data = 0;
+  }
+  partial_.data |= uint32_t(decision) << (partial_.count * bps_);
+  if (++partial_.count == 32 / bps_) {
+    beats_.push_back(partial_);
+    partial_ = Beat{};
+  }
+}
+
+void ChannelModel::flush() {
+  if (partial_.count) beats_.push_back(partial_);
+  partial_ = Beat{};
+}
+
+void ChannelModel::start_probe() {
+  probe_running_ = true;
+  probe_done_ = false;
+  probe_sum_ = 0;
+  probe_added_ = 0;
+  if (config_.probe_length() == 0) {
+    probe_running_ = false;
+    probe_done_ = true;
+  }
+}
+
+void ChannelModel::commit(const Config &config) {
+  config_ = config;
+  holdoff_ = 9;
+  sum_f_ = sum_t_ = sum_p_ = sum_m_ = 0;
+  window_count_ = 0;
+  if (config_.probe_enable()) start_probe();
+}
+
+bool ChannelModel::step() {
+  if (!ready()) return false;
+  const uint64_t n = job_;
+  JobTrace job_trace;
+  job_trace.job = n;
+
+  // front end
+  const LoopOutputs apply = n >= 3 ? loop_out_[n - 3] : LoopOutputs{0, config_.freq_init(), 0};
+  const int64_t position = position_of(n);
+  tau_ += apply.delta;
+  if (tau_ >= 4 * step_) {
+    tau_ -= 4 * step_;
+    ++slips_;
+    job_trace.slip = 1;
+  } else if (tau_ < -4 * step_) {
+    tau_ += 4 * step_;
+    ++slips_;
+    job_trace.slip = -1;
+  }
+  job_trace.tau = tau_;
+  const int64_t high = ((position + 3 * step_) >> 16) + 2;
+  for (int64_t k = h_prev_ + 1; k <= high; ++k) {
+    rotated_.push_back(derotate(input_[size_t(k)], phi_ + apply.theta));
+    phi_ += apply.nu;
+  }
+  job_trace.samples_read = unsigned(high - h_prev_);
+  job_trace.position = position;
+  h_prev_ = high;
+  h_.push_back(high);
+  position_ = position;
+  for (unsigned j = 0; j < 4; ++j) {
+    const int64_t pj = position + j * step_;
+    const int64_t b = pj >> 16;
+    const uint32_t mu = uint32_t(pj & 0xFFFF);
+    const Cplx xm = derotated(b - 1), x0 = derotated(b), x1 = derotated(b + 1), x2 = derotated(b + 2);
+    const Cplx z{farrow(xm.i, x0.i, x1.i, x2.i, mu), farrow(xm.q, x0.q, x1.q, x2.q, mu)};
+    line_.push_back(z);
+    job_trace.line[j] = z;
+  }
+
+  // filters, trellis and detectors
+  FilterOutputs fresh{};
+  Errors errors{};
+  const bool valid = n >= 6;
+  if (n >= 5) {
+    matched_filters(int64_t(n) - 5, fresh);
+    viterbi(int64_t(n) - 5, fresh, job_trace);
+    if (valid) errors = detectors(fresh);
+    previous_ = fresh;
+  }
+  job_trace.filters = fresh;
+  job_trace.errors = errors;
+  job_trace.errors_valid = valid;
+
+  // monitor, loops and probe
+  const unsigned lock = lock_;
+  const bool probing = probe_running_;
+  const bool reseed = monitor(errors, valid);
+  const LoopOutputs out = loops(lock, errors, valid, reseed);
+  loop_out_.push_back(out);
+  if (probing && valid) {
+    const int64_t selected[4] = {errors.ted, errors.ped, errors.fdd, errors.monitor};
+    probe_sum_ = wrap(probe_sum_ + selected[config_.probe_select()], 48);
+    if (++probe_added_ >= config_.probe_length()) {
+      probe_running_ = false;
+      probe_done_ = true;
+    }
+  }
+
+  job_trace.lock_state = lock;
+  job_trace.reseed = reseed;
+  job_trace.loop = out;
+  if (trace_on_) trace_.push_back(job_trace);
+  ++job_;
+  return true;
+}
+
+unsigned ChannelModel::run() {
+  unsigned count = 0;
+  while (step()) ++count;
+  return count;
+}
+
+}  // namespace pg

@@ -1,0 +1,501 @@
+#include <algorithm>
+#include <chrono>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "top_bench.h"
+#include "verilated.h"
+
+using namespace tb;
+
+namespace {
+
+std::string cases_dir = "dv/tests/cases";
+#ifndef PG_TB_COHERENT
+#define PG_TB_COHERENT 1
+#endif
+bool coherent_build = PG_TB_COHERENT != 0;
+
+struct Gmsk {
+  pg::Profile profile;
+  LoopSettings loop;
+};
+
+Gmsk load_gmsk() {
+  Gmsk gmsk;
+  gmsk.profile = read_profile_file(cases_dir + "/profile_gmsk.txt");
+  gmsk.loop = read_loop_file(cases_dir + "/loop_gmsk.txt");
+  return gmsk;
+}
+
+std::string sps_key(uint32_t sps) {
+  if (sps < 0x5000) return "sps4";
+  if (sps < 0x7000) return "sps6";
+  return "sps8";
+}
+
+pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps) {
+  pg::Config config;
+  const std::string s = sps_key(sps);
+  const std::string timing = coherent_build ? "gain_timing_" : "gain_timing_nc_";
+  const uint32_t bm_shift = loop.number(coherent_build ? "bm_shift" : "bm_shift_nc");
+  config.reg[pg::REG_CTRL] = 1 | (profile << 1) | (loop.number("detect_mask") << 4) |
+                             (loop.number("ted_mask") << 8) | (loop.number("ped_mask") << 12) |
+                             (loop.number("fdd_pulse") << 16) | (loop.number("monitor_pulse") << 18) | (1u << 20) |
+                             (bm_shift << 24);
+  config.reg[pg::REG_SYMRATE] = symrate;
+  config.reg[pg::REG_SPS] = sps;
+  config.reg[pg::REG_GAIN_TIMING_ACQ] = loop.number(timing + "bt0.005_" + s);
+  config.reg[pg::REG_GAIN_TIMING_TRK] = loop.number(timing + "bt0.001_" + s);
+  config.reg[pg::REG_GAIN_FREQ_ACQ] = loop.number("gain_freq_bt0.005_" + s);
+  config.reg[pg::REG_GAIN_FREQ_TRK] = loop.number("gain_freq_bt0.001_" + s);
+  config.reg[pg::REG_GAIN_PHASE_ACQ] = loop.number("gain_phase2_bt0.01");
+  config.reg[pg::REG_GAIN_PHASE_TRK] = loop.number("gain_phase2_bt0.01");
+  config.reg[pg::REG_GAIN_PHINT_ACQ] = loop.number("gain_phint2_bt0.01");
+  config.reg[pg::REG_GAIN_PHINT_TRK] = loop.number("gain_phint2_bt0.01");
+  config.reg[pg::REG_LOCK_WINDOW] = loop.number("lock_window");
+  config.reg[pg::REG_FREQ_THRESHOLD] = loop.number("threshold_freq");
+  config.reg[pg::REG_TIMING_THRESHOLD] = loop.number("threshold_timing");
+  config.reg[pg::REG_PHASE_THRESHOLD] = loop.number("threshold_phase");
+  config.reg[pg::REG_FALSE_THRESHOLD] = loop.number("threshold_false");
+  return config;
+}
+
+uint64_t input_rate(const pg::Config &config) { return config.input_rate(); }
+
+std::shared_ptr<ModulatorSource> modulator(Bench &bench, uint32_t sps, double es_n0_db, uint64_t seed) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  pg::CpmSettings settings;
+  settings.sps = uint16_t(sps);
+  settings.timing_offset = unit(bench.random());
+  settings.phase_offset = 6.283185307 * unit(bench.random());
+  settings.freq_offset = 0.006 * (unit(bench.random()) - 0.5);
+  settings.noise = es_n0_db < 90.0;
+  settings.es_n0_db = es_n0_db;
+  settings.seed = seed;
+  if (std::getenv("TB_VERBOSE"))
+    std::printf("  modulator %" PRIu64 ": timing %.3f, phase %.3f, frequency %.5f cycles per symbol\n", seed,
+                settings.timing_offset, settings.phase_offset, settings.freq_offset);
+  return std::make_shared<ModulatorSource>(settings);
+}
+
+void start_channel(Bench &bench, unsigned channel, const pg::Config &config, std::shared_ptr<SampleSource> source) {
+  const CommitResult result = bench.commit(channel, config);
+  if (!result.applied) throw TestFailure("commit of channel " + std::to_string(channel) + " refused, reason " +
+                                         std::to_string(result.reason));
+  bench.set_stream(channel, std::move(source), input_rate(config));
+}
+
+void check_all(Bench &bench, uint64_t drain_cycles) {
+  bench.quiesce(drain_cycles);
+  for (unsigned c = 0; c < kChannels; ++c) bench.final_check(c);
+}
+
+unsigned count_errors(const std::vector<uint8_t> &received, const std::vector<int> &sent, size_t skip, int *lag_out,
+                      size_t *compared) {
+  unsigned best = ~0u;
+  for (int lag = -12; lag <= 12; ++lag) {
+    unsigned errors = 0;
+    size_t count = 0;
+    for (size_t k = skip; k < received.size(); ++k) {
+      const long t = long(k) + lag;
+      if (t < 0 || t >= long(sent.size())) continue;
+      errors += received[k] != sent[size_t(t)];
+      ++count;
+    }
+    if (count && errors < best) {
+      best = errors;
+      *lag_out = lag;
+      *compared = count;
+    }
+  }
+  return best;
+}
+
+// a: one channel acquired and tracked, bit-exact and measured against the transmitted symbols
+void test_acquisition(Bench &bench, double es_n0_db, double ber_limit) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  const pg::Config config = gmsk_config(gmsk.loop, 0, 10000, 0x4000);
+  auto source = modulator(bench, 0x4000, es_n0_db, 101);
+  start_channel(bench, 0, config, source);
+  bench.run(620000);
+  check_all(bench, 200000);
+  const std::vector<uint8_t> received = bench.decisions(0);
+  int lag = 0;
+  size_t compared = 0;
+  const size_t skip = received.size() / 2;
+  const unsigned errors = count_errors(received, source->symbols(), skip, &lag, &compared);
+  const double ber = compared ? double(errors) / double(compared) : 1.0;
+  char text[160];
+  std::snprintf(text, sizeof text, "Es/N0 %.1f dB: %zu decisions, BER %.2e (%u of %zu after symbol %zu, lag %d)",
+                es_n0_db, received.size(), ber, errors, compared, skip, lag);
+  bench.note(text);
+  if (received.size() < 8000) bench.error("fewer than 8000 decisions");
+  if (ber > ber_limit) bench.error("BER above " + std::to_string(ber_limit));
+  const uint32_t status = bench.apb_read(channel_base(0) + kRegStatus);
+  std::snprintf(text, sizeof text, "lock events %u, losses %u, false locks %u, slips %u",
+                bench.apb_read(channel_base(0) + kRegLockCount), bench.apb_read(channel_base(0) + kRegLossCount),
+                bench.apb_read(channel_base(0) + kRegFalseCount), bench.apb_read(channel_base(0) + kRegSlipCount));
+  bench.note(text);
+  if (((status >> 4) & 3) != 2) bench.error("channel not in tracking at the end");
+}
+
+// b: channels at different symbol rates, each against its own model
+void test_rates(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(1, gmsk.profile);
+  const uint32_t rates[5] = {10000, 4000, 1000, 250, 50};
+  const uint32_t sps[5] = {0x4000, 0x6000, 0x8000, 0x5A3C, 0x4000};
+  const unsigned channels[5] = {3, 0, 9, 15, 6};
+  for (unsigned k = 0; k < 5; ++k) {
+    const pg::Config config = gmsk_config(gmsk.loop, 1, rates[k], sps[k]);
+    start_channel(bench, channels[k], config, modulator(bench, sps[k], 12.0 + k, 200 + k));
+  }
+  bench.run(360000);
+  check_all(bench, 400000);
+  for (unsigned k = 0; k < 5; ++k) {
+    char text[96];
+    std::snprintf(text, sizeof text, "channel %u at %u ksym/s: %zu decisions", channels[k], rates[k],
+                  bench.decisions(channels[k]).size());
+    bench.note(text);
+  }
+}
+
+// c: global reset in mid-traffic, then a beat and an APB access in the first cycle after it
+void test_global_reset(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  for (unsigned c = 0; c < 3; ++c)
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 8000, 0x4000), modulator(bench, 0x4000, 15.0, 300 + c));
+  bench.run(80000);
+
+  // reset while a beat of the disabled channel 5 waits at the port
+  bench.reset_with_beat(5, 5, {1234, -1234});
+  for (unsigned c = 0; c < kChannels; ++c) bench.set_stream(c, nullptr, 0);
+
+  const uint64_t before = bench.sent(5);
+  const pg::Config first = gmsk_config(gmsk.loop, 0, 8000, 0x4000);
+  bench.apb_write(channel_base(1), first.reg[pg::REG_CTRL]);
+  const unsigned first_waits = bench.last_apb_waits();
+  const int tready_low = bench.ready_low_cycles_after_reset();
+  const int pready_low = bench.pready_low_cycles_after_reset();
+  const uint32_t id = bench.apb_read(kRegId);
+  char text[200];
+  std::snprintf(text, sizeof text, "after reset: TREADY high in cycle %d, PREADY high in cycle %d, first write took %u waits",
+                tready_low, pready_low, first_waits);
+  bench.note(text);
+  if (bench.apb_read(channel_base(1)) != first.reg[pg::REG_CTRL]) bench.error("CTRL written in the first cycle was lost");
+  if (id != 0x50474350) bench.error("ID read after reset returned " + std::to_string(id));
+  if (tready_low != 2) bench.error("TREADY not first high in the third cycle after reset");
+  if (bench.sent(5) != before + 1) bench.error("beat held through reset was not accepted");
+  if (bench.apb_read(channel_base(5) + kRegDropCount) != 1) bench.error("held beat not counted as a drop");
+  if (bench.apb_read(kRegBuild) != (coherent_build ? 0x1001u : 0x1000u)) bench.error("BUILD value");
+  if (bench.apb_read(channel_base(0) + kRegActiveCtrl) != 0) bench.error("ACTIVE_CTRL not reset");
+  if (bench.apb_read(channel_base(0) + kRegSlipCount) != 0) bench.error("SLIP_COUNT not reset");
+  if (bench.apb_read(channel_base(2) + kRegActiveSps) != 0x4000) bench.error("ACTIVE_SPS not reset");
+  bench.apb_write(channel_base(5) + kRegCmd, 4);
+
+  bench.load_profile(0, gmsk.profile);
+  for (unsigned c = 1; c < 4; ++c)
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 8000, 0x4000), modulator(bench, 0x4000, 15.0, 310 + c));
+  bench.run(120000);
+  check_all(bench, 200000);
+}
+
+// d: random TREADY with long stalls, nothing lost
+void test_backpressure(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(2, gmsk.profile);
+  for (unsigned c = 0; c < 12; ++c)
+    start_channel(bench, c, gmsk_config(gmsk.loop, 2, 10000, 0x4000), modulator(bench, 0x4000, 14.0, 400 + c));
+  for (unsigned round = 0; round < 12; ++round) {
+    bench.set_ready_probability(0.3);
+    bench.run(9000);
+    bench.set_ready_probability(0.0);
+    bench.run(2500);
+    bench.set_ready_probability(1.0);
+    bench.run(9000);
+  }
+  bench.set_ready_probability(0.5);
+  check_all(bench, 300000);
+  char text[96];
+  std::snprintf(text, sizeof text, "%" PRIu64 " beats, %" PRIu64 " stalled cycles", bench.out_beats(),
+                bench.stall_cycles());
+  bench.note(text);
+}
+
+// e: soft reset of one channel under traffic
+void test_soft_reset(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(3, gmsk.profile);
+  bench.set_ready_probability(0.8);
+  std::shared_ptr<SampleSource> sources[4];
+  for (unsigned c = 0; c < 4; ++c) {
+    sources[c] = modulator(bench, 0x4000, 13.0, 500 + c);
+    start_channel(bench, 4 + c, gmsk_config(gmsk.loop, 3, 10000 - 1000 * c, 0x4000), sources[c]);
+  }
+  for (unsigned round = 0; round < 3; ++round) {
+    std::uniform_int_distribution<int> wait(30000, 70000);
+    bench.run(uint64_t(wait(bench.random())));
+    bench.pause(5);
+    bench.soft_reset(5);
+    bench.clear_counters(5);
+    bench.resume(5);
+  }
+  bench.run(60000);
+  check_all(bench, 200000);
+  if (bench.apb_read(channel_base(5) + kRegEvent) & 0x40) bench.apb_write(channel_base(5) + kRegEvent, 0x40);
+}
+
+// f: reconfiguration of one channel mid-stream and a refused commit
+void test_reconfigure(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  bench.load_profile(1, gmsk.profile);
+  bench.set_ready_probability(0.9);
+  pg::Config configs[4];
+  for (unsigned c = 0; c < 4; ++c) {
+    configs[c] = gmsk_config(gmsk.loop, 0, 5000, 0x4000);
+    start_channel(bench, c, configs[c], modulator(bench, 0x4000, 13.0, 600 + c));
+  }
+  bench.run(70000);
+
+  // new context on channel 2 with a new rate and profile, keeping its unread samples
+  bench.pause(2);
+  pg::Config changed = gmsk_config(gmsk.loop, 1, 7000, 0x4800);
+  CommitResult result = bench.commit(2, changed);
+  if (!result.applied) bench.error("reconfiguration of channel 2 refused");
+  bench.set_stream(2, modulator(bench, 0x4800, 13.0, 611), input_rate(changed));
+  if (bench.apb_read(channel_base(2) + kRegActiveSymrate) != 7000) bench.error("ACTIVE_SYMRATE after commit");
+
+  // loop change on channel 0 without a new context
+  pg::Config gains = configs[0];
+  gains.reg[pg::REG_GAIN_TIMING_TRK] = gains.reg[pg::REG_GAIN_TIMING_ACQ];
+  gains.reg[pg::REG_CTRL] |= 2u << 24;
+  result = bench.commit(0, gains);
+  if (!result.applied) bench.error("gain commit of channel 0 refused");
+  char text[128];
+  std::snprintf(text, sizeof text, "channel 0 gain commit took effect at job %u", result.commit_job);
+  bench.note(text);
+
+  // S-curve probe of the FDD on channel 1 from its next job
+  pg::Config probing = configs[1];
+  probing.reg[pg::REG_PROBE] = 1 | (2u << 1) | (300u << 16);
+  result = bench.commit(1, probing);
+  if (!result.applied) bench.error("probe commit of channel 1 refused");
+
+  // refused commits leave the active configuration
+  pg::Config bad = configs[3];
+  bad.reg[pg::REG_SYMRATE] = 20000;
+  result = bench.commit(3, bad);
+  if (result.applied || result.reason != 3) bench.error("SYMRATE 20000: reason " + std::to_string(result.reason));
+  bad = configs[3];
+  bad.reg[pg::REG_LOCK_WINDOW] = 8;
+  result = bench.commit(3, bad);
+  if (result.applied || result.reason != 7) bench.error("LOCK_WINDOW 8: reason " + std::to_string(result.reason));
+  bad = configs[3];
+  bad.reg[pg::REG_CTRL] |= 0xF00;
+  result = bench.commit(3, bad);
+  if (result.applied || result.reason != 5) bench.error("four early/late pulses: reason " + std::to_string(result.reason));
+  if (bench.apb_read(channel_base(3) + kRegActiveSymrate) != 5000) bench.error("ACTIVE_SYMRATE changed by refusal");
+  bench.write_shadow(3, configs[3]);
+
+  // access errors
+  bench.apb_write(profile_base(0) + 0x10, 0x1234, true);
+  if (bench.apb_read(profile_base(0) + 0x10) != gmsk.profile.words[4]) bench.error("profile in use was written");
+  bench.apb_read(0x0100, true);
+  bench.apb_write(kRegId, 1, true);
+  bench.apb_write(channel_base(1) + kRegJobCount, 1, true);
+  bench.apb_read(profile_base(2) + 0x0B0, true);
+  if (bench.apb_read(channel_base(1) + kRegCmd) != 0) bench.error("CMD does not read as zero");
+
+  bench.run(90000);
+  check_all(bench, 300000);
+}
+
+// g: a flooded channel drops exactly the samples beyond its partition
+void test_flood(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  bench.set_ready_probability(0.9);
+  for (unsigned c = 0; c < 4; ++c)
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 13.0, 700 + c));
+
+  // zero timing gain keeps the positions of the flooded channel independent of its data
+  pg::Config flooded = gmsk_config(gmsk.loop, 0, 2000, 0x5000);
+  flooded.reg[pg::REG_GAIN_TIMING_ACQ] = 0;
+  flooded.reg[pg::REG_GAIN_TIMING_TRK] = 0;
+  flooded.reg[pg::REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+  start_channel(bench, 9, flooded, std::make_shared<NoiseSource>(77, 6000));
+  bench.uncheck(9);
+  bench.run(20000);
+  bench.set_flood(9, true);
+  bench.run(60000);
+  bench.set_flood(9, false);
+  bench.run(60000);
+  check_all(bench, 300000);
+
+  const uint32_t jobs = bench.apb_read(channel_base(9) + kRegJobCount);
+  const uint32_t level = bench.apb_read(channel_base(9) + kRegFifoLevel);
+  const uint32_t drops = bench.apb_read(channel_base(9) + kRegDropCount);
+  const int64_t step = 4 * int64_t(flooded.sps());
+  const int64_t consumed = jobs ? ((int64_t(jobs - 1) * 4 * step + 3 * step) >> 16) + 3 : 0;
+  const int64_t expected = int64_t(bench.sent(9)) - consumed - level;
+  char text[200];
+  std::snprintf(text, sizeof text, "flooded channel: %" PRIu64 " sent, %u jobs, %u left, DROP_COUNT %u, expected %" PRId64,
+                bench.sent(9), jobs, level, drops, expected);
+  bench.note(text);
+  if (int64_t(drops) != expected) bench.error("DROP_COUNT of the flooded channel");
+  if (drops == 0) bench.error("flood produced no drops");
+  if (!(bench.apb_read(channel_base(9) + kRegEvent) & 0x20)) bench.error("sample-dropped event not set");
+}
+
+// h: twelve channels at 10 Msym/s with one reconfigured, one flooded and one fed noise only
+void test_full_load(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  bench.set_ready_probability(0.7);
+  pg::Config configs[12];
+  for (unsigned c = 0; c < 12; ++c) {
+    configs[c] = gmsk_config(gmsk.loop, 0, 10000, 0x4000);
+    std::shared_ptr<SampleSource> source;
+    if (c == 7)
+      source = std::make_shared<NoiseSource>(800 + c, 8000);
+    else
+      source = modulator(bench, 0x4000, 12.0 + c % 4, 800 + c);
+    start_channel(bench, c, configs[c], source);
+  }
+  const unsigned reconfigured = 4, flooded = 10;
+  bench.uncheck(flooded);
+  bench.run(60000);
+  bench.set_flood(flooded, true);
+  bench.run(60000);
+
+  bench.pause(reconfigured);
+  pg::Config changed = configs[reconfigured];
+  changed.reg[pg::REG_CTRL] = (changed.reg[pg::REG_CTRL] & ~0xF0u) | (1u << 4);
+  if (!bench.commit(reconfigured, changed).applied) bench.error("reconfiguration refused");
+  bench.resume(reconfigured);
+  bench.run(200000);
+  bench.set_flood(flooded, false);
+  bench.pause(flooded);
+
+  // throughput before the streams stop
+  int64_t worst = 0;
+  for (unsigned c = 0; c < 12; ++c) {
+    if (c == flooded) continue;
+    const uint32_t jobs = bench.apb_read(channel_base(c) + kRegJobCount);
+    const uint64_t eligible = bench.model_jobs(c);
+    const int64_t behind = int64_t(eligible) - int64_t(jobs);
+    // three jobs in flight and a macro word of staged samples are not counted as lag
+    const int64_t allowed = 5 + int64_t(eligible / 10000);
+    worst = std::max(worst, behind);
+    if (behind > allowed) {
+      char text[160];
+      std::snprintf(text, sizeof text, "channel %u is %" PRId64 " jobs behind its input (%u of %" PRIu64 "), allowed %" PRId64,
+                    c, behind, jobs, eligible, allowed);
+      bench.error(text);
+    }
+  }
+  check_all(bench, 300000);
+  char text[160];
+  std::snprintf(text, sizeof text, "channel 0: %zu decisions, largest lag %" PRId64 " jobs, flooded channel DROP_COUNT %u",
+                bench.decisions(0).size(), worst, bench.apb_read(channel_base(flooded) + kRegDropCount));
+  bench.note(text);
+}
+
+// several channels at 10 Msym/s with full TREADY, for locating load-dependent faults
+unsigned load_channels = 8;
+
+void test_load(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  for (unsigned c = 0; c < load_channels; ++c)
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 14.0, 900 + c));
+  bench.run(150000);
+  check_all(bench, 200000);
+}
+
+struct TestCase {
+  const char *name;
+  uint64_t budget;
+  std::function<void(Bench &)> body;
+};
+
+std::vector<TestCase> test_cases() {
+  return {
+      {"acquire_12db", 2000000, [](Bench &b) { test_acquisition(b, 12.0, 1e-3); }},
+      {"acquire_8db", 2000000, [](Bench &b) { test_acquisition(b, 8.0, 1e-2); }},
+      {"rates", 2000000, test_rates},
+      {"global_reset", 2000000, test_global_reset},
+      {"backpressure", 2000000, test_backpressure},
+      {"soft_reset", 2000000, test_soft_reset},
+      {"reconfigure", 2000000, test_reconfigure},
+      {"flood", 2000000, test_flood},
+      {"full_load", 2000000, test_full_load},
+      {"load", 2000000, test_load},
+  };
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::vector<std::string> selected;
+  uint64_t seed = 1;
+  bool assertions = true;
+  for (int k = 1; k < argc; ++k) {
+    const std::string arg = argv[k];
+    if (arg == "--cases" && k + 1 < argc)
+      cases_dir = argv[++k];
+    else if (arg == "--no-assert")
+      assertions = false;
+    else if (arg == "--channels" && k + 1 < argc)
+      load_channels = unsigned(std::stoul(argv[++k]));
+    else if (arg == "--seed" && k + 1 < argc)
+      seed = std::stoull(argv[++k]);
+    else if (arg[0] != '+')
+      selected.push_back(arg);
+  }
+
+  unsigned passed = 0, failed = 0;
+  const std::string build = coherent_build ? "coherent" : "noncoherent";
+  for (const TestCase &test : test_cases()) {
+    if (!selected.empty()) {
+      bool wanted = false;
+      for (const auto &name : selected) wanted |= name == test.name || name == "all";
+      if (!wanted) continue;
+    }
+    const std::string name = build + "." + test.name;
+    bool ok = false;
+    const auto started = std::chrono::steady_clock::now();
+    try {
+      Bench bench(coherent_build, seed * 1000003 + std::hash<std::string>()(test.name) % 1000, test.budget, assertions);
+      if (!assertions) bench.error("assertions were switched off");
+      test.body(bench);
+      ok = bench.error_count() == 0;
+      const double seconds =
+          std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+      std::printf("  %" PRIu64 " cycles in %.1f s, %u errors\n", bench.cycle(), seconds, bench.error_count());
+    } catch (const std::exception &failure) {
+      std::printf("  %s\n", failure.what());
+    }
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", name.c_str());
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  if (passed + failed == 0) {
+    std::printf("no test selected\n");
+    failed = 1;
+  }
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,63 @@
+VERILATOR ?= verilator
+CXX ?= g++
+
+TOP_TB_DIR := build/top
+TOP_TB_SIM_F ?= rtl/pg_sim.f
+TOP_TB_JOBS ?= 8
+TOP_TB_SEED ?= 1
+TOP_TB_SOURCES := dv/tb/tb_top.cpp dv/tb/top_bench.cpp dv/tb/cpm_modulator.cpp dv/model/pg_model.cpp
+TOP_TB_HEADERS := dv/tb/top_bench.h dv/tb/cpm_modulator.h dv/model/pg_model.h
+TOP_TB_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb
+
+# build:test pairs; the noncoherent build runs the bit-exact subset
+TOP_TB_RUNS := coherent:acquire_12db coherent:acquire_8db coherent:rates coherent:global_reset \
+	coherent:backpressure coherent:soft_reset coherent:reconfigure coherent:flood coherent:full_load \
+	noncoherent:rates noncoherent:soft_reset noncoherent:reconfigure noncoherent:full_load
+
+TOP_TB_BUILDS := coherent noncoherent
+TOP_TB_coherent_PARAM := 1
+TOP_TB_noncoherent_PARAM := 0
+
+.PHONY: test-top unit-model top-tb-bins top-tb-sim-list
+
+unit-model: $(TOP_TB_DIR)/model_check
+	$(TOP_TB_DIR)/model_check
+
+$(TOP_TB_DIR)/model_check: dv/tb/model_check.cpp dv/model/pg_model.cpp dv/model/pg_model.h
+	@mkdir -p $(TOP_TB_DIR)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -o $@ dv/tb/model_check.cpp dv/model/pg_model.cpp
+
+top-tb-sim-list:
+	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
+
+$(TOP_TB_DIR)/%/Vtb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv) | top-tb-sim-list
+	@mkdir -p $(TOP_TB_DIR)/$*
+	$(VERILATOR) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$*_PARAM) \
+		-f $(TOP_TB_SIM_F) -Mdir $(TOP_TB_DIR)/$* -o Vtb_top \
+		-CFLAGS "$(TOP_TB_CFLAGS) -DPG_TB_COHERENT=$(TOP_TB_$*_PARAM)" \
+		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES)) > $(TOP_TB_DIR)/$*/build.log 2>&1 \
+		|| { tail -30 $(TOP_TB_DIR)/$*/build.log; echo "test-top: $* build failed"; exit 1; }
+
+top-tb-bins: $(addsuffix /Vtb_top,$(addprefix $(TOP_TB_DIR)/,$(TOP_TB_BUILDS)))
+
+# every run leaves a log, and a log without a verdict counts as a failure
+test-top:
+	@mkdir -p $(TOP_TB_DIR)/logs
+	@rm -f $(TOP_TB_DIR)/logs/*.log
+	@$(MAKE) --no-print-directory -j 2 -f $(firstword $(MAKEFILE_LIST)) top-tb-bins || \
+		{ echo "0 passed, $(words $(TOP_TB_RUNS)) failed"; exit 1; }
+	@printf '%s\n' $(TOP_TB_RUNS) | xargs -P $(TOP_TB_JOBS) -I{} sh -c \
+		'run={}; build=$${run%%:*}; test=$${run#*:}; \
+		$(TOP_TB_DIR)/$$build/Vtb_top $$test --seed $(TOP_TB_SEED) > $(TOP_TB_DIR)/logs/$$build.$$test.log 2>&1; \
+		grep -qE "^(PASS|FAIL) " $(TOP_TB_DIR)/logs/$$build.$$test.log || \
+		echo "FAIL $$build.$$test (no verdict, exit $$?)" >> $(TOP_TB_DIR)/logs/$$build.$$test.log; true'
+	@passed=0; failed=0; \
+	for run in $(TOP_TB_RUNS); do \
+		log=$(TOP_TB_DIR)/logs/$${run%%:*}.$${run#*:}.log; \
+		cat $$log; \
+		if grep -q "^PASS " $$log && ! grep -q "^FAIL " $$log; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
