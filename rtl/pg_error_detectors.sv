@@ -25,17 +25,23 @@ module pg_error_detectors
   localparam int unsigned DL_PROJ_W = DL_W + 1;
   localparam int unsigned ON_PROJ_W = MF_W + 1;
   localparam int unsigned TREE_W = DL_PROJ_W + 2;
-  localparam int unsigned FDD_PRODUCT_W = MF_W + DL_W;
-  localparam int unsigned FDD_SUM_W = FDD_PRODUCT_W + 3;
-  localparam int unsigned MON_PRODUCT_W = MON_Q_W + DL_PROJ_W;
-  localparam int unsigned MON_SUM_W = MON_PRODUCT_W + 2;
+  localparam int unsigned FDD_SPLIT_W = DL_W / 2;
+  localparam int unsigned FDD_PARTIAL_W = MF_W + FDD_SPLIT_W + 1;
+  localparam int unsigned FDD_PARTIAL_SUM_W = FDD_PARTIAL_W + 3;
+  localparam int unsigned FDD_SUM_W = MF_W + DL_W + 3;
+  localparam int unsigned MON_SPLIT_W = DL_PROJ_W / 2;
+  localparam int unsigned MON_PARTIAL_W = MON_Q_W + MON_SPLIT_W + 1;
+  localparam int unsigned MON_PARTIAL_SUM_W = MON_PARTIAL_W + 2;
+  localparam int unsigned MON_SUM_W = MON_Q_W + DL_PROJ_W + 2;
   localparam int unsigned ERROR_SHIFT = 16;
   localparam int unsigned Q_DIFF_W = MON_Q_W + 2;
   localparam int unsigned Q_SHIFT = 3;
   localparam int unsigned Q_SUM_W = MON_Q_W + 1;
 
-  localparam logic signed [FDD_SUM_W-1:0] FDD_ROUND = FDD_SUM_W'(1) <<< (ERROR_SHIFT - 1);
-  localparam logic signed [MON_SUM_W-1:0] MON_ROUND = MON_SUM_W'(1) <<< (ERROR_SHIFT - 1);
+  localparam logic signed [FDD_PARTIAL_SUM_W-1:0] FDD_ROUND =
+      FDD_PARTIAL_SUM_W'(1) <<< (ERROR_SHIFT - 1);
+  localparam logic signed [MON_PARTIAL_SUM_W-1:0] MON_ROUND =
+      MON_PARTIAL_SUM_W'(1) <<< (ERROR_SHIFT - 1);
   localparam logic signed [Q_DIFF_W-1:0] Q_ROUND = Q_DIFF_W'(1) <<< (Q_SHIFT - 1);
 
   typedef struct packed {
@@ -83,35 +89,68 @@ module pg_error_detectors
     return value[MON_Q_W-1:0];
   endfunction
 
-  // queue push
+  // registered push inputs
+  // the push is a cycle late so that the differences start from flops. The
+  // depth-one branch of a job comes several cycles after its filter outputs,
+  // so the pop never overtakes the push.
   chan_cfg_t push_cfg;
   logic [PULSE_W-1:0] push_fdd_pulse;
-  det_entry_t push_entry;
 
   assign push_cfg       = regs_active_cfg[mf_bmu_job.channel];
   assign push_fdd_pulse = push_cfg.fdd_pulse;
 
-  always_comb begin
-    push_entry.job = mf_bmu_job;
-    for (int p = 0; p < PULSES; p++) begin
-      push_entry.early_late[p].i = DL_W'(mf_bmu_prev.late[p].i) - DL_W'(mf_bmu_prev.early[p].i);
-      push_entry.early_late[p].q = DL_W'(mf_bmu_prev.late[p].q) - DL_W'(mf_bmu_prev.early[p].q);
-      push_entry.ontime[p]       = mf_bmu_prev.ontime[p];
+  logic push_valid_r1;
+  job_t push_job_r1;
+  mf_outputs_t push_prev_r1;
+  logic [PULSE_W-1:0] push_fdd_pulse_r1;
+  mf_value_t push_fresh_ontime_r1;
+  mf_value_t push_fresh_early_r1;
+  mf_value_t push_fresh_late_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_r1 <= 1'b0;
+    end else begin
+      push_valid_r1 <= mf_bmu_valid;
     end
-    push_entry.fdd_x0 = mf_bmu_prev.mid;
-    push_entry.fdd_d0.i = DL_W'(mf_bmu_fresh.early[push_fdd_pulse].i)
-        - DL_W'(mf_bmu_prev.late[push_fdd_pulse].i);
-    push_entry.fdd_d0.q = DL_W'(mf_bmu_fresh.early[push_fdd_pulse].q)
-        - DL_W'(mf_bmu_prev.late[push_fdd_pulse].q);
-    push_entry.fdd_x1 = mf_bmu_fresh.ontime[push_fdd_pulse];
-    push_entry.fdd_d1.i = DL_W'(mf_bmu_fresh.late[push_fdd_pulse].i)
-        - DL_W'(mf_bmu_fresh.early[push_fdd_pulse].i);
-    push_entry.fdd_d1.q = DL_W'(mf_bmu_fresh.late[push_fdd_pulse].q)
-        - DL_W'(mf_bmu_fresh.early[push_fdd_pulse].q);
   end
 
+  always_ff @(posedge clk) begin
+    if (mf_bmu_valid) begin
+      push_job_r1          <= mf_bmu_job;
+      push_prev_r1         <= mf_bmu_prev;
+      push_fdd_pulse_r1    <= push_fdd_pulse;
+      push_fresh_ontime_r1 <= mf_bmu_fresh.ontime[push_fdd_pulse];
+      push_fresh_early_r1  <= mf_bmu_fresh.early[push_fdd_pulse];
+      push_fresh_late_r1   <= mf_bmu_fresh.late[push_fdd_pulse];
+    end
+  end
+
+  // queue push
+  det_entry_t push_entry;
+
+  always_comb begin
+    push_entry.job = push_job_r1;
+    for (int p = 0; p < PULSES; p++) begin
+      push_entry.early_late[p].i = DL_W'(push_prev_r1.late[p].i) - DL_W'(push_prev_r1.early[p].i);
+      push_entry.early_late[p].q = DL_W'(push_prev_r1.late[p].q) - DL_W'(push_prev_r1.early[p].q);
+      push_entry.ontime[p]       = push_prev_r1.ontime[p];
+    end
+    push_entry.fdd_x0 = push_prev_r1.mid;
+    push_entry.fdd_d0.i = DL_W'(push_fresh_early_r1.i)
+        - DL_W'(push_prev_r1.late[push_fdd_pulse_r1].i);
+    push_entry.fdd_d0.q = DL_W'(push_fresh_early_r1.q)
+        - DL_W'(push_prev_r1.late[push_fdd_pulse_r1].q);
+    push_entry.fdd_x1 = push_fresh_ontime_r1;
+    push_entry.fdd_d1.i = DL_W'(push_fresh_late_r1.i) - DL_W'(push_fresh_early_r1.i);
+    push_entry.fdd_d1.q = DL_W'(push_fresh_late_r1.q) - DL_W'(push_fresh_early_r1.q);
+  end
+
+  // the job tag and the fill count are read only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
   det_entry_t head_entry;
   logic [QUEUE_COUNT_W-1:0] queue_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   pg_det_queue #(
       .WIDTH($bits(det_entry_t)),
@@ -119,7 +158,7 @@ module pg_error_detectors
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(mf_bmu_valid),
+      .push_valid(push_valid_r1),
       .push_data (push_entry),
       .pop_valid (vit_det_valid),
       .head_data (head_entry),
@@ -148,6 +187,7 @@ module pg_error_detectors
   logic valid_s6;
   logic valid_s7;
   logic valid_s8;
+  logic valid_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,6 +199,7 @@ module pg_error_detectors
       valid_s6 <= 1'b0;
       valid_s7 <= 1'b0;
       valid_s8 <= 1'b0;
+      valid_s9 <= 1'b0;
     end else begin
       valid_s1 <= vit_det_valid;
       valid_s2 <= valid_s1;
@@ -168,6 +209,7 @@ module pg_error_detectors
       valid_s6 <= valid_s5;
       valid_s7 <= valid_s6;
       valid_s8 <= valid_s7;
+      valid_s9 <= valid_s8;
     end
   end
 
@@ -180,6 +222,7 @@ module pg_error_detectors
   det_tag_t tag_s6;
   det_tag_t tag_s7;
   det_tag_t tag_s8;
+  det_tag_t tag_s9;
   logic [PULSES-1:0] ted_mask_s1;
   logic [PULSES-1:0] ted_mask_s2;
   logic [PULSES-1:0] ted_mask_s3;
@@ -230,6 +273,9 @@ module pg_error_detectors
     end
     if (valid_s7) begin
       tag_s8 <= tag_s7;
+    end
+    if (valid_s8) begin
+      tag_s9 <= tag_s8;
     end
   end
 
@@ -316,44 +362,64 @@ module pg_error_detectors
     end
   end
 
-  // fdd cross products
-  logic signed [FDD_PRODUCT_W-1:0] fdd_x0i_d0q_s2;
-  logic signed [FDD_PRODUCT_W-1:0] fdd_x0q_d0i_s2;
-  logic signed [FDD_PRODUCT_W-1:0] fdd_x1i_d1q_s2;
-  logic signed [FDD_PRODUCT_W-1:0] fdd_x1q_d1i_s2;
+  // fdd partial products, each difference split into an unsigned low part
+  // and a signed high part
+  logic signed [FDD_PARTIAL_W-1:0] fdd_x0i_d0q_low_s2;
+  logic signed [FDD_PARTIAL_W-1:0] fdd_x0i_d0q_high_s2;
+  logic signed [FDD_PARTIAL_W-1:0] fdd_x0q_d0i_low_s2;
+  logic signed [FDD_PARTIAL_W-1:0] fdd_x0q_d0i_high_s2;
+  logic signed [FDD_PARTIAL_W-1:0] fdd_x1i_d1q_low_s2;
+  logic signed [FDD_PARTIAL_W-1:0] fdd_x1i_d1q_high_s2;
+  logic signed [FDD_PARTIAL_W-1:0] fdd_x1q_d1i_low_s2;
+  logic signed [FDD_PARTIAL_W-1:0] fdd_x1q_d1i_high_s2;
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      fdd_x0i_d0q_s2 <= fdd_x0_s1.i * fdd_d0_s1.q;
-      fdd_x0q_d0i_s2 <= fdd_x0_s1.q * fdd_d0_s1.i;
-      fdd_x1i_d1q_s2 <= fdd_x1_s1.i * fdd_d1_s1.q;
-      fdd_x1q_d1i_s2 <= fdd_x1_s1.q * fdd_d1_s1.i;
+      fdd_x0i_d0q_low_s2  <= fdd_x0_s1.i * $signed({1'b0, fdd_d0_s1.q[FDD_SPLIT_W-1:0]});
+      fdd_x0i_d0q_high_s2 <= fdd_x0_s1.i * $signed(fdd_d0_s1.q[DL_W-1:FDD_SPLIT_W]);
+      fdd_x0q_d0i_low_s2  <= fdd_x0_s1.q * $signed({1'b0, fdd_d0_s1.i[FDD_SPLIT_W-1:0]});
+      fdd_x0q_d0i_high_s2 <= fdd_x0_s1.q * $signed(fdd_d0_s1.i[DL_W-1:FDD_SPLIT_W]);
+      fdd_x1i_d1q_low_s2  <= fdd_x1_s1.i * $signed({1'b0, fdd_d1_s1.q[FDD_SPLIT_W-1:0]});
+      fdd_x1i_d1q_high_s2 <= fdd_x1_s1.i * $signed(fdd_d1_s1.q[DL_W-1:FDD_SPLIT_W]);
+      fdd_x1q_d1i_low_s2  <= fdd_x1_s1.q * $signed({1'b0, fdd_d1_s1.i[FDD_SPLIT_W-1:0]});
+      fdd_x1q_d1i_high_s2 <= fdd_x1_s1.q * $signed(fdd_d1_s1.i[DL_W-1:FDD_SPLIT_W]);
     end
   end
 
-  // fdd sum with rounding constant
-  logic signed [FDD_SUM_W-1:0] fdd_sum_s3;
+  // fdd low and high sums, rounding constant in the low sum
+  logic signed [FDD_PARTIAL_SUM_W-1:0] fdd_low_s3;
+  logic signed [FDD_PARTIAL_SUM_W-1:0] fdd_high_s3;
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      fdd_sum_s3 <= FDD_SUM_W'(fdd_x0i_d0q_s2) - FDD_SUM_W'(fdd_x0q_d0i_s2)
-          + FDD_SUM_W'(fdd_x1i_d1q_s2) - FDD_SUM_W'(fdd_x1q_d1i_s2) + FDD_ROUND;
+      fdd_low_s3 <= FDD_PARTIAL_SUM_W'(fdd_x0i_d0q_low_s2) - FDD_PARTIAL_SUM_W'(fdd_x0q_d0i_low_s2)
+          + FDD_PARTIAL_SUM_W'(fdd_x1i_d1q_low_s2) - FDD_PARTIAL_SUM_W'(fdd_x1q_d1i_low_s2)
+          + FDD_ROUND;
+      fdd_high_s3 <= FDD_PARTIAL_SUM_W'(fdd_x0i_d0q_high_s2)
+          - FDD_PARTIAL_SUM_W'(fdd_x0q_d0i_high_s2) + FDD_PARTIAL_SUM_W'(fdd_x1i_d1q_high_s2)
+          - FDD_PARTIAL_SUM_W'(fdd_x1q_d1i_high_s2);
+    end
+  end
+
+  // fdd sum
+  logic signed [FDD_SUM_W-1:0] fdd_sum_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      fdd_sum_s4 <= (FDD_SUM_W'(fdd_high_s3) <<< FDD_SPLIT_W) + FDD_SUM_W'(fdd_low_s3);
     end
   end
 
   // fdd error
-  logic signed [ERR_W-1:0] fdd_error_s4;
   logic signed [ERR_W-1:0] fdd_error_s5;
   logic signed [ERR_W-1:0] fdd_error_s6;
   logic signed [ERR_W-1:0] fdd_error_s7;
   logic signed [ERR_W-1:0] fdd_error_s8;
+  logic signed [ERR_W-1:0] fdd_error_s9;
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      fdd_error_s4 <= saturate_error(MON_SUM_W'(fdd_sum_s3 >>> ERROR_SHIFT));
-    end
     if (valid_s4) begin
-      fdd_error_s5 <= fdd_error_s4;
+      fdd_error_s5 <= saturate_error(MON_SUM_W'(fdd_sum_s4 >>> ERROR_SHIFT));
     end
     if (valid_s5) begin
       fdd_error_s6 <= fdd_error_s5;
@@ -363,6 +429,9 @@ module pg_error_detectors
     end
     if (valid_s7) begin
       fdd_error_s8 <= fdd_error_s7;
+    end
+    if (valid_s8) begin
+      fdd_error_s9 <= fdd_error_s8;
     end
   end
 
@@ -417,15 +486,17 @@ module pg_error_detectors
     end
   end
 
-  // masked sums and monitor pulse selection
-  logic signed [TREE_W-1:0] ted_sum_s5;
-  logic signed [TREE_W-1:0] ped_sum_s5;
+  // masked pair sums and monitor pulse selection
+  logic signed [TREE_W-1:0] ted_pair_low_s5;
+  logic signed [TREE_W-1:0] ted_pair_high_s5;
+  logic signed [TREE_W-1:0] ped_pair_low_s5;
+  logic signed [TREE_W-1:0] ped_pair_high_s5;
   logic signed [DL_PROJ_W-1:0] monitor_dyi_s5;
   logic signed [DL_PROJ_W-1:0] monitor_dyq_s5;
   logic signed [ON_PROJ_W-1:0] monitor_yi_s5;
   logic signed [ON_PROJ_W-1:0] monitor_yq_s5;
-  logic signed [PULSES-1:0][TREE_W-1:0] ted_terms_s4;
-  logic signed [PULSES-1:0][TREE_W-1:0] ped_terms_s4;
+  logic signed [TREE_W-1:0] ted_terms_s4[PULSES];
+  logic signed [TREE_W-1:0] ped_terms_s4[PULSES];
 
   always_comb begin
     for (int p = 0; p < PULSES; p++) begin
@@ -436,72 +507,66 @@ module pg_error_detectors
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      ted_sum_s5 <= $signed(
-          ted_terms_s4[0]
-      ) + $signed(
-          ted_terms_s4[1]
-      ) + $signed(
-          ted_terms_s4[2]
-      ) + $signed(
-          ted_terms_s4[3]
-      );
-      ped_sum_s5 <= $signed(
-          ped_terms_s4[0]
-      ) + $signed(
-          ped_terms_s4[1]
-      ) + $signed(
-          ped_terms_s4[2]
-      ) + $signed(
-          ped_terms_s4[3]
-      );
-      monitor_dyi_s5 <= ted_proj_s4[monitor_pulse_s4];
-      monitor_dyq_s5 <= monitor_dyq_s4;
-      monitor_yi_s5 <= monitor_yi_s4;
-      monitor_yq_s5 <= ped_proj_s4[monitor_pulse_s4];
+      ted_pair_low_s5  <= ted_terms_s4[0] + ted_terms_s4[1];
+      ted_pair_high_s5 <= ted_terms_s4[2] + ted_terms_s4[3];
+      ped_pair_low_s5  <= ped_terms_s4[0] + ped_terms_s4[1];
+      ped_pair_high_s5 <= ped_terms_s4[2] + ped_terms_s4[3];
+      monitor_dyi_s5   <= ted_proj_s4[monitor_pulse_s4];
+      monitor_dyq_s5   <= monitor_dyq_s4;
+      monitor_yi_s5    <= monitor_yi_s4;
+      monitor_yq_s5    <= ped_proj_s4[monitor_pulse_s4];
     end
   end
 
-  // ted and ped saturation, monitor products and reference differences
-  logic signed [ERR_W-1:0] ted_error_s6;
-  logic signed [ERR_W-1:0] ped_error_s6;
-  logic signed [MON_PRODUCT_W-1:0] monitor_product_i_s6;
-  logic signed [MON_PRODUCT_W-1:0] monitor_product_q_s6;
+  // ted and ped sums, monitor partial products and reference differences
+  logic signed [TREE_W-1:0] ted_sum_s6;
+  logic signed [TREE_W-1:0] ped_sum_s6;
+  logic signed [MON_PARTIAL_W-1:0] monitor_partial_low_i_s6;
+  logic signed [MON_PARTIAL_W-1:0] monitor_partial_high_i_s6;
+  logic signed [MON_PARTIAL_W-1:0] monitor_partial_low_q_s6;
+  logic signed [MON_PARTIAL_W-1:0] monitor_partial_high_q_s6;
   logic signed [Q_DIFF_W-1:0] ref_diff_i_s6;
   logic signed [Q_DIFF_W-1:0] ref_diff_q_s6;
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
-      ted_error_s6         <= saturate_error(MON_SUM_W'(ted_sum_s5));
-      ped_error_s6         <= COHERENT ? saturate_error(MON_SUM_W'(ped_sum_s5)) : '0;
-      monitor_product_i_s6 <= ref_i_s5 * monitor_dyi_s5;
-      monitor_product_q_s6 <= ref_q_s5 * monitor_dyq_s5;
-      ref_diff_i_s6        <= Q_DIFF_W'(monitor_yi_s5) - Q_DIFF_W'(ref_i_s5);
-      ref_diff_q_s6        <= Q_DIFF_W'(monitor_yq_s5) - Q_DIFF_W'(ref_q_s5);
+      ted_sum_s6 <= ted_pair_low_s5 + ted_pair_high_s5;
+      ped_sum_s6 <= ped_pair_low_s5 + ped_pair_high_s5;
+      monitor_partial_low_i_s6 <= ref_i_s5 * $signed({1'b0, monitor_dyi_s5[MON_SPLIT_W-1:0]});
+      monitor_partial_high_i_s6 <= ref_i_s5 * $signed(monitor_dyi_s5[DL_PROJ_W-1:MON_SPLIT_W]);
+      monitor_partial_low_q_s6 <= ref_q_s5 * $signed({1'b0, monitor_dyq_s5[MON_SPLIT_W-1:0]});
+      monitor_partial_high_q_s6 <= ref_q_s5 * $signed(monitor_dyq_s5[DL_PROJ_W-1:MON_SPLIT_W]);
+      ref_diff_i_s6 <= Q_DIFF_W'(monitor_yi_s5) - Q_DIFF_W'(ref_i_s5);
+      ref_diff_q_s6 <= Q_DIFF_W'(monitor_yq_s5) - Q_DIFF_W'(ref_q_s5);
     end
   end
 
-  // monitor sum and reference rounding
+  // ted and ped saturation, monitor low and high sums and reference
+  // rounding
   logic signed [ERR_W-1:0] ted_error_s7;
   logic signed [ERR_W-1:0] ped_error_s7;
-  logic signed [MON_SUM_W-1:0] monitor_sum_s7;
+  logic signed [MON_PARTIAL_SUM_W-1:0] monitor_low_s7;
+  logic signed [MON_PARTIAL_SUM_W-1:0] monitor_high_s7;
   logic signed [Q_DIFF_W-1:0] ref_step_i_s7;
   logic signed [Q_DIFF_W-1:0] ref_step_q_s7;
 
   always_ff @(posedge clk) begin
     if (valid_s6) begin
-      ted_error_s7 <= ted_error_s6;
-      ped_error_s7 <= ped_error_s6;
-      monitor_sum_s7 <= MON_SUM_W'(monitor_product_i_s6) + MON_SUM_W'(monitor_product_q_s6)
-          + MON_ROUND;
+      ted_error_s7 <= saturate_error(MON_SUM_W'(ted_sum_s6));
+      ped_error_s7 <= COHERENT ? saturate_error(MON_SUM_W'(ped_sum_s6)) : '0;
+      monitor_low_s7 <= MON_PARTIAL_SUM_W'(monitor_partial_low_i_s6)
+          + MON_PARTIAL_SUM_W'(monitor_partial_low_q_s6) + MON_ROUND;
+      monitor_high_s7 <= MON_PARTIAL_SUM_W'(monitor_partial_high_i_s6)
+          + MON_PARTIAL_SUM_W'(monitor_partial_high_q_s6);
       ref_step_i_s7 <= ref_diff_i_s6 + Q_ROUND;
       ref_step_q_s7 <= ref_diff_q_s6 + Q_ROUND;
     end
   end
 
-  // monitor error and reference update
-  logic signed [  ERR_W-1:0] ted_error_s8;
-  logic signed [  ERR_W-1:0] ped_error_s8;
-  logic signed [  ERR_W-1:0] monitor_error_s8;
+  // monitor sum and reference update
+  logic signed [ERR_W-1:0] ted_error_s8;
+  logic signed [ERR_W-1:0] ped_error_s8;
+  logic signed [MON_SUM_W-1:0] monitor_sum_s8;
   logic signed [MON_Q_W-1:0] ref_next_i_s8;
   logic signed [MON_Q_W-1:0] ref_next_q_s8;
 
@@ -509,7 +574,7 @@ module pg_error_detectors
     if (valid_s7) begin
       ted_error_s8 <= ted_error_s7;
       ped_error_s8 <= ped_error_s7;
-      monitor_error_s8 <= saturate_error(monitor_sum_s7 >>> ERROR_SHIFT);
+      monitor_sum_s8 <= (MON_SUM_W'(monitor_high_s7) <<< MON_SPLIT_W) + MON_SUM_W'(monitor_low_s7);
       ref_next_i_s8 <= saturate_reference(Q_SUM_W'(ref_i_s7) + Q_SUM_W'(ref_step_i_s7 >>> Q_SHIFT));
       ref_next_q_s8 <= saturate_reference(Q_SUM_W'(ref_q_s7) + Q_SUM_W'(ref_step_q_s7 >>> Q_SHIFT));
     end
@@ -523,24 +588,37 @@ module pg_error_detectors
     end
   end
 
+  // monitor error
+  logic signed [ERR_W-1:0] ted_error_s9;
+  logic signed [ERR_W-1:0] ped_error_s9;
+  logic signed [ERR_W-1:0] monitor_error_s9;
+
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      ted_error_s9     <= ted_error_s8;
+      ped_error_s9     <= ped_error_s8;
+      monitor_error_s9 <= saturate_error(monitor_sum_s8 >>> ERROR_SHIFT);
+    end
+  end
+
   // outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_loop_valid <= 1'b0;
     end else begin
-      det_loop_valid <= valid_s8;
+      det_loop_valid <= valid_s9;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s8) begin
-      det_loop_job          <= tag_s8.job;
-      det_loop_errors_valid <= tag_s8.errors_valid;
-      if (tag_s8.errors_valid) begin
-        det_loop_errors.ted     <= ted_error_s8;
-        det_loop_errors.ped     <= ped_error_s8;
-        det_loop_errors.fdd     <= fdd_error_s8;
-        det_loop_errors.monitor <= monitor_error_s8;
+    if (valid_s9) begin
+      det_loop_job          <= tag_s9.job;
+      det_loop_errors_valid <= tag_s9.errors_valid;
+      if (tag_s9.errors_valid) begin
+        det_loop_errors.ted     <= ted_error_s9;
+        det_loop_errors.ped     <= ped_error_s9;
+        det_loop_errors.fdd     <= fdd_error_s9;
+        det_loop_errors.monitor <= monitor_error_s9;
       end else begin
         det_loop_errors <= '0;
       end

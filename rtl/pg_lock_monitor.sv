@@ -347,8 +347,13 @@ module pg_lock_monitor
     lock_event_s5      = 1'b0;
     loss_event_s5      = 1'b0;
     if (judge_s5) begin
-      case (lock_state_s5)
+      unique case (lock_state_s5)
         LOCK_FREQ_ACQ: begin
+          if (freq_good_s5) begin
+            lock_state_next_s5 = LOCK_FREQ_FINE;
+          end
+        end
+        LOCK_FREQ_FINE: begin
           if (freq_good_s5) begin
             lock_state_next_s5 = LOCK_SYNC_ACQ;
           end
@@ -361,7 +366,7 @@ module pg_lock_monitor
             lock_event_s5      = 1'b1;
           end
         end
-        default: begin
+        LOCK_TRACK: begin
           if (false_lock_s5) begin
             reseed_s5          = 1'b1;
             loss_event_s5      = 1'b1;

@@ -143,42 +143,52 @@ module pg_loop_filters
   // job entry
   job_t job_s1;
   logic errors_valid_s1;
-  errors_t errors_s1;
+  logic signed [ERR_W-1:0] ted_error_s1;
+  logic signed [ERR_W-1:0] fdd_error_s1;
+  logic signed [ERR_W-1:0] ped_error_s1;
 
   always_ff @(posedge clk) begin
     if (det_loop_valid) begin
       job_s1          <= det_loop_job;
       errors_valid_s1 <= det_loop_errors_valid;
-      errors_s1       <= det_loop_errors;
+      ted_error_s1    <= det_loop_errors.ted;
+      fdd_error_s1    <= det_loop_errors.fdd;
+      ped_error_s1    <= det_loop_errors.ped;
     end
   end
 
   // loop enables and gain selection from the lock state read at entry
   chan_cfg_t select_cfg;
   logic tracking_s1;
+  logic freq_tracking_s1;
   logic timing_update_s1;
   logic freq_update_s1;
   logic phase_update_s1;
 
-  assign select_cfg  = regs_active_cfg[job_s1.channel];
+  assign select_cfg = regs_active_cfg[job_s1.channel];
   assign tracking_s1 = (monitor_loop_lock_state_s1 == LOCK_TRACK);
+  assign freq_tracking_s1 = (monitor_loop_lock_state_s1 != LOCK_FREQ_ACQ);
 
   always_comb begin
     timing_update_s1 = errors_valid_s1
         && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_TED));
     freq_update_s1 = errors_valid_s1
         && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_FDD))
-        && (!COHERENT || (monitor_loop_lock_state_s1 == LOCK_FREQ_ACQ));
+        && (!COHERENT || (monitor_loop_lock_state_s1 == LOCK_FREQ_ACQ)
+            || (monitor_loop_lock_state_s1 == LOCK_FREQ_FINE));
     phase_update_s1 = COHERENT && errors_valid_s1
         && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_PED))
-        && (monitor_loop_lock_state_s1 != LOCK_FREQ_ACQ);
+        && ((monitor_loop_lock_state_s1 == LOCK_SYNC_ACQ)
+            || (monitor_loop_lock_state_s1 == LOCK_TRACK));
   end
 
   job_t job_s2;
   logic timing_update_s2;
   logic freq_update_s2;
   logic phase_update_s2;
-  errors_t errors_s2;
+  logic signed [ERR_W-1:0] ted_error_s2;
+  logic signed [ERR_W-1:0] fdd_error_s2;
+  logic signed [ERR_W-1:0] ped_error_s2;
   gain_t gain_timing_s2;
   gain_t gain_freq_s2;
   gain_t gain_phase_s2;
@@ -190,9 +200,11 @@ module pg_loop_filters
       timing_update_s2 <= timing_update_s1;
       freq_update_s2 <= freq_update_s1;
       phase_update_s2 <= phase_update_s1;
-      errors_s2 <= errors_s1;
+      ted_error_s2 <= ted_error_s1;
+      fdd_error_s2 <= fdd_error_s1;
+      ped_error_s2 <= ped_error_s1;
       gain_timing_s2 <= tracking_s1 ? select_cfg.gain_timing.track : select_cfg.gain_timing.acquire;
-      gain_freq_s2 <= tracking_s1 ? select_cfg.gain_freq.track : select_cfg.gain_freq.acquire;
+      gain_freq_s2 <= freq_tracking_s1 ? select_cfg.gain_freq.track : select_cfg.gain_freq.acquire;
       gain_phase_s2 <= tracking_s1 ? select_cfg.gain_phase.track : select_cfg.gain_phase.acquire;
       gain_phase_int_s2 <= tracking_s1 ? select_cfg.gain_phase_int.track
                                        : select_cfg.gain_phase_int.acquire;
@@ -212,7 +224,7 @@ module pg_loop_filters
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (errors_s2.ted),
+      .error        (ted_error_s2),
       .gain         (gain_timing_s2),
       .result       (timing_gain_s5)
   );
@@ -224,7 +236,7 @@ module pg_loop_filters
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (errors_s2.fdd),
+      .error        (fdd_error_s2),
       .gain         (gain_freq_s2),
       .result       (freq_gain_s5)
   );
@@ -236,7 +248,7 @@ module pg_loop_filters
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (errors_s2.ped),
+      .error        (ped_error_s2),
       .gain         (gain_phase_s2),
       .result       (phase_gain_s5)
   );
@@ -248,7 +260,7 @@ module pg_loop_filters
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (errors_s2.ped),
+      .error        (ped_error_s2),
       .gain         (gain_phase_int_s2),
       .result       (phase_int_gain_s5)
   );

@@ -8,6 +8,7 @@ module pg_error_detectors_checker
     input logic                     rst_n,
     input logic                     mf_bmu_valid,
     input job_t                     mf_bmu_job,
+    input logic                     queue_push_valid,
     input logic                     vit_det_valid,
     input job_t                     vit_det_job,
     input logic [QUEUE_COUNT_W-1:0] queue_count,
@@ -20,7 +21,7 @@ module pg_error_detectors_checker
   // queue bounds
   queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(mf_bmu_valid && !vit_det_valid && (queue_count == QUEUE_COUNT_W'(QUEUE_DEPTH))));
+    !(queue_push_valid && !vit_det_valid && (queue_count == QUEUE_COUNT_W'(QUEUE_DEPTH))));
 
   queue_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(vit_det_valid && (queue_count == '0)));
@@ -43,7 +44,7 @@ module pg_error_detectors_checker
   errors_valid_from_job :
   assert property (@(posedge clk) disable iff (!rst_n)
     det_loop_valid
-      |-> (det_loop_errors_valid == (det_loop_job.index >= job_index_t'(FIRST_ERROR_JOB))));
+      |-> (det_loop_errors_valid == (det_loop_job.age >= JOB_AGE_W'(FIRST_ERROR_JOB))));
 
   // no job pushed twice
   job_t last_job;
@@ -77,6 +78,7 @@ bind pg_error_detectors pg_error_detectors_checker #(
     .rst_n                (rst_n),
     .mf_bmu_valid         (mf_bmu_valid),
     .mf_bmu_job           (mf_bmu_job),
+    .queue_push_valid     (push_valid_r1),
     .vit_det_valid        (vit_det_valid),
     .vit_det_job          (vit_det_job),
     .queue_count          (queue_count),

@@ -19,6 +19,16 @@ module pg_loop_filters_checker
 
   localparam int unsigned WRITE_BACK_CYCLES = 32;
 
+  // window judgements only, a context start returns to 0 separately
+  function automatic logic legal_transition(input logic [1:0] from, input logic [1:0] to);
+    unique case (from)
+      2'(LOCK_FREQ_ACQ): return to == 2'(LOCK_FREQ_FINE);
+      2'(LOCK_FREQ_FINE): return to == 2'(LOCK_SYNC_ACQ);
+      2'(LOCK_SYNC_ACQ): return to == 2'(LOCK_TRACK);
+      2'(LOCK_TRACK): return to == 2'(LOCK_SYNC_ACQ);
+    endcase
+  endfunction
+
   // jobs of each channel between entry and write-back
   logic [NUM_CHANNELS-1:0] in_pipeline;
   logic [NUM_CHANNELS-1:0][5:0] pipeline_age;
@@ -38,6 +48,28 @@ module pg_loop_filters_checker
           pipeline_age[c] <= pipeline_age[c] + 1'b1;
         end
       end
+    end
+  end
+
+  // lock state and context starts of the previous cycle
+  logic [NUM_CHANNELS-1:0][1:0] lock_state_r1;
+  logic [NUM_CHANNELS-1:0] context_start_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_state_r1    <= '0;
+      context_start_r1 <= '0;
+    end else begin
+      lock_state_r1    <= monitor_regs_lock_state;
+      context_start_r1 <= context_start;
+    end
+  end
+
+  logic [NUM_CHANNELS-1:0] transition_legal;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      transition_legal[c] = legal_transition(lock_state_r1[c], monitor_regs_lock_state[c]);
     end
   end
 
@@ -61,8 +93,14 @@ module pg_loop_filters_checker
         |-> (!in_pipeline[c]
              || (loop_sched_done_valid && (loop_sched_done_channel == channel_t'(c)))));
 
-    lock_state_legal :
-    assert property (@(posedge clk) disable iff (!rst_n) monitor_regs_lock_state[c] != 2'd3);
+    lock_state_transition_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((monitor_regs_lock_state[c] != lock_state_r1[c]) && !context_start_r1[c])
+        |-> transition_legal[c]);
+
+    context_start_to_frequency_acquisition :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      context_start[c] |=> (monitor_regs_lock_state[c] == 2'(LOCK_FREQ_ACQ)));
 
     lock_from_sync_acquisition :
     assert property (@(posedge clk) disable iff (!rst_n) monitor_regs_lock[c] |-> ($past(
@@ -74,10 +112,10 @@ module pg_loop_filters_checker
         monitor_regs_lock_state[c]
     ) == 2'(LOCK_TRACK)));
 
-    false_lock_not_acquiring_frequency :
-    assert property (@(posedge clk) disable iff (!rst_n) monitor_regs_false_lock[c] |-> ($past(
-        monitor_regs_lock_state[c]
-    ) != 2'(LOCK_FREQ_ACQ)));
+    false_lock_after_frequency_lock :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      monitor_regs_false_lock[c] |-> ((lock_state_r1[c] == 2'(LOCK_SYNC_ACQ))
+                                      || (lock_state_r1[c] == 2'(LOCK_TRACK))));
 
     no_events_while_probing :
     assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -120,10 +120,14 @@ unsigned count_errors(const std::vector<uint8_t> &received, const std::vector<in
 }
 
 // a: one channel acquired and tracked, bit-exact and measured against the transmitted symbols
-void test_acquisition(Bench &bench, double es_n0_db, double ber_limit) {
+void test_acquisition(Bench &bench, double es_n0_db, double ber_limit, bool frequency_loop = true) {
   const Gmsk gmsk = load_gmsk();
   bench.load_profile(0, gmsk.profile);
-  const pg::Config config = gmsk_config(gmsk.loop, 0, 10000, 0x4000);
+  pg::Config config = gmsk_config(gmsk.loop, 0, 10000, 0x4000);
+  if (!frequency_loop) {
+    config.reg[pg::REG_GAIN_FREQ_ACQ] = 0;
+    config.reg[pg::REG_GAIN_FREQ_TRK] = 0;
+  }
   auto source = modulator(bench, 0x4000, es_n0_db, 101);
   start_channel(bench, 0, config, source);
   bench.run(620000);
@@ -434,6 +438,9 @@ std::vector<TestCase> test_cases() {
   return {
       {"acquire_12db", 2000000, [](Bench &b) { test_acquisition(b, 12.0, 1e-3); }},
       {"acquire_8db", 2000000, [](Bench &b) { test_acquisition(b, 8.0, 1e-2); }},
+      // the small carrier offset is left to the second-order phase loop
+      {"track_12db", 2000000, [](Bench &b) { test_acquisition(b, 12.0, 1e-3, false); }},
+      {"track_8db", 2000000, [](Bench &b) { test_acquisition(b, 8.0, 1e-2, false); }},
       {"rates", 2000000, test_rates},
       {"global_reset", 2000000, test_global_reset},
       {"backpressure", 2000000, test_backpressure},

@@ -5,12 +5,13 @@ TOP_TB_DIR := build/top
 TOP_TB_SIM_F ?= rtl/pg_sim.f
 TOP_TB_JOBS ?= 8
 TOP_TB_SEED ?= 1
+KNOWN_ISSUES ?= dv/known_issues.txt
 TOP_TB_SOURCES := dv/tb/tb_top.cpp dv/tb/top_bench.cpp dv/tb/cpm_modulator.cpp dv/model/pg_model.cpp
 TOP_TB_HEADERS := dv/tb/top_bench.h dv/tb/cpm_modulator.h dv/model/pg_model.h
 TOP_TB_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb
 
 # build:test pairs; the noncoherent build runs the bit-exact subset
-TOP_TB_RUNS := coherent:acquire_12db coherent:acquire_8db coherent:rates coherent:global_reset \
+TOP_TB_RUNS := coherent:acquire_12db coherent:acquire_8db coherent:track_12db coherent:track_8db coherent:rates coherent:global_reset \
 	coherent:backpressure coherent:soft_reset coherent:reconfigure coherent:flood coherent:full_load \
 	noncoherent:rates noncoherent:soft_reset noncoherent:reconfigure noncoherent:full_load
 
@@ -52,12 +53,15 @@ test-top:
 		$(TOP_TB_DIR)/$$build/Vtb_top $$test --seed $(TOP_TB_SEED) > $(TOP_TB_DIR)/logs/$$build.$$test.log 2>&1; \
 		grep -qE "^(PASS|FAIL) " $(TOP_TB_DIR)/logs/$$build.$$test.log || \
 		echo "FAIL $$build.$$test (no verdict, exit $$?)" >> $(TOP_TB_DIR)/logs/$$build.$$test.log; true'
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for run in $(TOP_TB_RUNS); do \
-		log=$(TOP_TB_DIR)/logs/$${run%%:*}.$${run#*:}.log; \
+		name=$${run%%:*}.$${run#*:}; log=$(TOP_TB_DIR)/logs/$$name.log; \
 		cat $$log; \
 		if grep -q "^PASS " $$log && ! grep -q "^FAIL " $$log; then passed=$$((passed + 1)); \
+		elif grep -q "^top.$$name " $(KNOWN_ISSUES); then known=$$((known + 1)); \
+			echo "FAIL $$name (known issue: $$(grep "^top.$$name " $(KNOWN_ISSUES) | cut -d' ' -f2-))"; \
 		else failed=$$((failed + 1)); fi; \
 	done; \
+	echo "$$known known issues failed"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0

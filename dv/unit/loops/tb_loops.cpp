@@ -238,7 +238,8 @@ struct ChannelModel {
     JobExpect x;
     x.context = context;
     x.index = n;
-    if (n == 0) {
+    const uint32_t age = n < 63 ? n : 63;
+    if (age == 0) {
       lock_state = 0;
       holdoff = 9;
       count = 0;
@@ -247,10 +248,10 @@ struct ChannelModel {
       theta = 0;
       integ = 0;
     }
-    const bool ev = n >= 6;
+    const bool ev = age >= 6;
     x.errors_valid = ev;
     if (ev) {
-      if (n == 6) qi = qq = 0;
+      if (age == 6) qi = qq = 0;
       std::array<Cx, kPulses> dl;
       for (int p = 0; p < kPulses; p++) {
         dl[p].i = prev.late[p].i - prev.early[p].i;
@@ -308,6 +309,8 @@ struct ChannelModel {
         const bool phase_good = kCoherent ? mag(sums[2]) < cfg.phase_th : true;
         const bool false_lock = mag(sums[3]) >= cfg.false_th && timing_good;
         if (lock_state == 0) {
+          if (freq_good) lock_state = 3;
+        } else if (lock_state == 3) {
           if (freq_good) lock_state = 1;
         } else if (lock_state == 1) {
           if (false_lock) {
@@ -337,6 +340,7 @@ struct ChannelModel {
 
     // loops
     const int g = lread == 2 ? 1 : 0;
+    const int gf = lread == 0 ? 0 : 1;
     int64_t delta = 0;
     auto note = [&](int64_t e, const Gain &gn) {
       const int64_t raw = rnd(e * int64_t(gn.mant), int(gn.shift));
@@ -346,10 +350,10 @@ struct ChannelModel {
     if (ev) {
       if (!(frozen && cfg.probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
       if (reseed) delta += cfg.jump;
-      if (!(frozen && cfg.probe_select == 2) && (!kCoherent || lread == 0)) {
-        nu = uint32_t(nu + uint32_t(note(x.fdd, cfg.freq[g])));
+      if (!(frozen && cfg.probe_select == 2) && (!kCoherent || lread == 0 || lread == 3)) {
+        nu = uint32_t(nu + uint32_t(note(x.fdd, cfg.freq[gf])));
       }
-      if (kCoherent && !(frozen && cfg.probe_select == 1) && lread != 0) {
+      if (kCoherent && !(frozen && cfg.probe_select == 1) && (lread == 1 || lread == 2)) {
         const int64_t gp = note(x.ped, cfg.phase[g]);
         if (cfg.second_order) {
           integ = sat(integ + note(x.ped, cfg.phase_int[g]), 32);
@@ -912,14 +916,16 @@ void test_false_lock(Result &r, uint64_t seed) {
   b.sweep_ring();
   const auto &obs = b.ch_[3].observed;
   std::vector<uint32_t> reseeds;
-  int state1_at = -1;
+  int state3_at = -1, state1_at = -1;
   for (const auto &o : obs) {
     if (o.false_lock) reseeds.push_back(o.index);
+    if (o.lock_state == 3 && state3_at < 0) state3_at = int(o.index);
     if (o.lock_state == 1 && state1_at < 0) state1_at = int(o.index);
   }
-  b.check(state1_at == 9 + 16 - 1, "first window judged at job 24", 3, uint32_t(state1_at));
+  b.check(state3_at == 9 + 16 - 1, "first window judged at job 24", 3, uint32_t(state3_at));
+  b.check(state1_at == 24 + 16, "refinement window judged at job 40", 3, uint32_t(state1_at));
   b.check(reseeds.size() >= 5, "re-seeds seen", 3, uint32_t(reseeds.size()));
-  if (!reseeds.empty()) b.check(reseeds[0] == 24 + 16, "first re-seed at job 40", 3, reseeds[0]);
+  if (!reseeds.empty()) b.check(reseeds[0] == 40 + 16, "first re-seed at job 56", 3, reseeds[0]);
   for (size_t k = 1; k < reseeds.size(); k++) {
     b.check(reseeds[k] - reseeds[k - 1] == 16 + 8, "re-seed spacing W + 8", 3, reseeds[k]);
   }
@@ -948,15 +954,91 @@ void test_commit_holdoff(Result &r, uint64_t seed) {
   b.ch_[5].target_jobs = 120;
   b.run(200000);
   b.sweep_ring();
-  int first_state1 = -1;
+  int first_state3 = -1;
   for (const auto &o : b.ch_[5].observed) {
-    if (o.lock_state == 1 && first_state1 < 0) first_state1 = int(o.index);
+    if (o.lock_state == 3 && first_state3 < 0) first_state3 = int(o.index);
   }
-  b.check(first_state1 == 60 + 9 + 16 - 1, "first window after commit judged at n0 + 24", 5,
-          uint32_t(first_state1));
+  b.check(first_state3 == 60 + 9 + 16 - 1, "first window after commit judged at n0 + 24", 5,
+          uint32_t(first_state3));
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
+// walk through states 0, 3, 1 and 2 with windows of 16 and every judgement
+// passing, and check each loop's gain or hold against the state of the job
+void test_lock_walk(Result &r, uint64_t seed) {
+  Bench b(seed, "lock_walk");
+  b.reset();
+  const unsigned c = 12;
+  Cfg cfg = base_cfg();
+  cfg.window = 16;
+  cfg.freq_th = 0xffffffffu;
+  cfg.timing_th = 0xffffffffu;
+  cfg.phase_th = 0xffffffffu;
+  cfg.false_th = 0xffffffffu;
+  cfg.ted_mask = 1;
+  cfg.ped_mask = 1;
+  cfg.fdd_pulse = 2;
+  cfg.freq_init = 0x12345678u;
+  Stim s = quiet_stim();
+  s.noise = 4000;
+  s.ontime[0] = Cx{20000, -7000};
+  s.ontime[2] = Cx{15000, 9000};
+  s.mid = Cx{3000, -2000};
+  b.start(c, cfg, s, 96);
+  b.run(300000);
+  b.sweep_ring();
+
+  // state read by job n: judgements at jobs 24, 40 and 56
+  auto state_of = [](uint32_t n) { return n <= 24 ? 0 : (n <= 40 ? 3 : (n <= 56 ? 1 : 2)); };
+  auto &h = b.ch_[c];
+  for (const auto &o : h.observed) {
+    if (o.index == 24) b.check(o.lock_state == 3, "state 3 after job 24", c, o.index);
+    if (o.index == 40) b.check(o.lock_state == 1, "state 1 after job 40", c, o.index);
+    if (o.index == 56) b.check(o.lock_state == 2 && o.lock, "state 2 and lock after job 56", c, o.index);
+    if (o.index != 24 && o.index != 40 && o.index != 56 && o.index > 0) {
+      b.check(o.lock_state == state_of(o.index), "state between judgements", c, o.index);
+    }
+  }
+
+  int distinct[4] = {0, 0, 0, 0};
+  int checked[4] = {0, 0, 0, 0};
+  for (uint32_t n = 6; n < 92; n++) {
+    auto x = h.model_jobs.find({1, n});
+    auto cur = h.rtl_outputs.find({1, n});
+    auto prv = h.rtl_outputs.find({1, n - 1});
+    if (x == h.model_jobs.end() || cur == h.rtl_outputs.end() || prv == h.rtl_outputs.end()) {
+      b.fail("job outputs missing", c, n, "");
+      continue;
+    }
+    const int state = state_of(n);
+    const int64_t acquire = gain(x->second.fdd, cfg.freq[0]);
+    const int64_t track = gain(x->second.fdd, cfg.freq[1]);
+    int64_t step = 0;
+    if (state == 0) {
+      step = acquire;
+    } else if (state == 3 || !kCoherent) {
+      step = track;
+    }
+    if (acquire != track) distinct[state]++;
+    checked[state]++;
+    char buf[160];
+    std::snprintf(buf, sizeof buf, "state %d: frequency step %08x expected %08x", state,
+                  uint32_t(cur->second.freq - prv->second.freq), uint32_t(step));
+    b.check(cur->second.freq - prv->second.freq == uint32_t(step), "frequency loop", c, n, buf);
+
+    const int64_t delta = clampv(gain(x->second.ted, cfg.timing[state == 2 ? 1 : 0]), -65536, 65536);
+    b.check(cur->second.delta == sext(uint64_t(delta), 20), "timing gain", c, n);
+
+    int64_t phase_step = 0;
+    if (kCoherent && (state == 1 || state == 2)) phase_step = gain(x->second.ped, cfg.phase[state == 2 ? 1 : 0]);
+    b.check(cur->second.phase - prv->second.phase == uint32_t(phase_step), "phase loop", c, n);
+  }
+  for (int state : {0, 3, 1, 2}) {
+    b.check(checked[state] >= 14, "jobs checked in each state", c, uint32_t(checked[state]));
+    b.check(distinct[state] >= 8, "acquisition and tracking gains differ", c, uint32_t(distinct[state]));
+  }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
 
 // loss of lock from tracking, plain and through a false lock
 void test_loss(Result &r, uint64_t seed) {
@@ -1185,6 +1267,7 @@ int main(int argc, char **argv) {
   Result r;
   test_false_lock(r, seed);
   test_commit_holdoff(r, seed + 1);
+  test_lock_walk(r, seed + 9);
   for (unsigned sel = 0; sel < 4; sel++) test_probe(r, seed + 2 + sel, sel);
   test_second_order(r, seed + 6);
   test_gain_saturation(r, seed + 7);
