@@ -179,9 +179,9 @@ A profile describes one mode with a tilted-phase trellis of ``S`` states
 symbol, 1 or 2). Entry ``(e, j)`` of the branch table, for ending state
 ``e < S`` and predecessor ``j < M``, gives the start state ``s(e, j)``, the
 symbol ``u(e, j)`` and one angle index ``a_p(e, j)`` per pulse on a grid of
-``pi/8``. Every ending state has exactly ``M`` predecessors, and any state
-reaches any other in at most four symbols (the profile generator checks
-this).
+``pi/8``. Every ending state has exactly ``M`` predecessors, and for some
+``K <= 4`` every state reaches every state in exactly ``K`` symbols (the
+profile generator checks this).
 
 The pseudo-symbol of pulse ``p`` on branch ``(e, j)`` at symbol ``i`` is
 ``exp(j pi/8 * A_p)`` with
@@ -221,7 +221,7 @@ For symbol ``i`` and every branch ``(e, j)``:
 .. code-block:: text
 
    lam(e, j) = sum over p in detection mask of proj(ontime_p(i), A_p(e, j))
-   bm(e, j)  = clamp(rnd(lam, bm_shift), -4095, 4095)
+   bm(e, j)  = clamp(rnd(lam, bm_shift), -3276, 3276)
 
 ``bm_shift`` (0 to 15) is a channel field.
 
@@ -247,11 +247,13 @@ by any other state's. Symbol ``i`` releases the decision of symbol
 ``i - 31``: bits 63:62 of ``SV'(B)``. Decisions of negative symbols are
 discarded, so the first is symbol 0 at job 36.
 
-Modulo comparison is exact while the spread of a channel's metrics stays
-below 2^15. With ``|bm| <= 4095`` and every state reachable from every other
-in at most ``K = 4`` symbols, the spread after any ACS is at most
-``K * 2 * 4095 = 32760 < 32768``. This is proved formally at reduced width
-and asserted in every simulation.
+Modulo comparison is exact while every pair of values compared differs by
+less than 2^15. The profile tables satisfy the merge condition: for some
+``K <= 4``, every state reaches every state, itself included, in exactly
+``K`` symbols. The spread of a channel's path metrics after any ACS is then
+at most ``K * 2 * 3276 = 26208``, and candidates differ by at most
+``26208 + 2 * 3276 = 32760 < 32768``. This is proved formally at reduced
+width and asserted in every simulation.
 
 Best path at depth one
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -405,7 +407,7 @@ start state (16-bit I and Q each, zero when the context starts).
    yq(e, j) = sum over p in detection mask of proj(ontime_p, (A_p(e, j)+4) mod 16)
    ri, rq   = rnd(yi, 4), rnd(yq, 4)        saturated to 16 bits
    lam      = Qi(s)*ri + Qq(s)*rq           with s = s(e, j)
-   bm(e, j) = clamp(rnd(lam, 15 + bm_shift), -4095, 4095)
+   bm(e, j) = clamp(rnd(lam, 15 + bm_shift), -3276, 3276)
    Q'(e)    = sat(Q(s) + rnd(r - Q(s), 3), 16)       for the winning branch
    Qs'(e)   = Q(s)
 

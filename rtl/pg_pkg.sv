@@ -58,7 +58,7 @@ package pg_pkg;
   localparam int unsigned ANGLE_W = 4;
   localparam int unsigned PROJ_W = 19;
   localparam int unsigned BM_W = 13;
-  localparam int unsigned BM_LIMIT = 4095;
+  localparam int unsigned BM_LIMIT = 3276;
   localparam int unsigned BM_SHIFT_W = 4;
   localparam int unsigned PM_W = 16;
   localparam int unsigned STATES = 16;

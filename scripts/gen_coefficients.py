@@ -376,14 +376,12 @@ def check_trellis(trellis, m):
     for e in range(states):
         for s, _, _ in table[e]:
             successors[s].add(e)
-    for s in range(states):
-        reach = set()
-        frontier = {s}
-        for _ in range(4):
-            frontier = set().union(*(successors[x] for x in frontier))
-            reach |= frontier
-        if len(reach) != states:
-            raise RuntimeError("state %d does not reach every state in four symbols" % s)
+    frontiers = [{s} for s in range(states)]
+    for _ in range(4):
+        frontiers = [set().union(*(successors[x] for x in f)) for f in frontiers]
+        if all(len(f) == states for f in frontiers):
+            return
+    raise RuntimeError("the states do not all reach every state in exactly K <= 4 symbols")
 
 
 # quantisation

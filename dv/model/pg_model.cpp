@@ -232,7 +232,7 @@ void ChannelModel::viterbi(int64_t symbol, const FilterOutputs &fresh, JobTrace 
         for (unsigned p = 0; p < 4; ++p)
           if (detect & (1u << p))
             lam += proj(fresh.ontime[p].i, fresh.ontime[p].q, branch[j].angle[p] + t_now);
-        bm = clamp(rnd(lam, int(config_.bm_shift())), -4095, 4095);
+        bm = clamp(rnd(lam, int(config_.bm_shift())), -3276, 3276);
       } else {
         int64_t yi = 0, yq = 0;
         for (unsigned p = 0; p < 4; ++p)
@@ -244,7 +244,7 @@ void ChannelModel::viterbi(int64_t symbol, const FilterOutputs &fresh, JobTrace 
         reduced[j] = {sat(rnd(yi, 4), 16), sat(rnd(yq, 4), 16)};
         const Cplx &qs = ref_[branch[j].start];
         const int64_t lam = qs.i * reduced[j].i + qs.q * reduced[j].q;
-        bm = clamp(rnd(lam, 15 + int(config_.bm_shift())), -4095, 4095);
+        bm = clamp(rnd(lam, 15 + int(config_.bm_shift())), -3276, 3276);
       }
       job_trace.metrics[e][j] = bm;
       bm_of[j] = bm;

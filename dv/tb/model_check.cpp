@@ -62,7 +62,7 @@ void check_operators() {
   expect("wrap half", wrap(32768, 16), -32768);
   expect("wrap minus one", wrap(65535, 16), -1);
   expect("wrap below", wrap(-32769, 16), 32767);
-  expect("clamp", clamp(5000, -4095, 4095), 4095);
+  expect("clamp", clamp(5000, -3276, 3276), 3276);
 }
 
 void check_sine() {
@@ -280,8 +280,8 @@ void check_trellis() {
   clamped.set_trace(true);
   feed_constant(clamped, 40, 32000, 0);
   clamped.run();
-  expect("bm clamp", clamped.trace()[5].metrics[0][0], 4095);
-  expect("bm clamp low", clamped.trace()[5].metrics[0][1], -4095);
+  expect("bm clamp", clamped.trace()[5].metrics[0][0], 3276);
+  expect("bm clamp low", clamped.trace()[5].metrics[0][1], -3276);
 }
 
 void check_decisions() {

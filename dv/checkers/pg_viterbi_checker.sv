@@ -1,0 +1,221 @@
+module pg_viterbi_checker
+  import pg_pkg::*;
+#(
+    parameter int unsigned LATENCY = 14,
+    parameter int unsigned ENDS = 4,
+    parameter int unsigned ROW_ADDR_W = 6,
+    parameter int unsigned JOB_SLOTS = 4
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 bmu_vit_valid,
+    input logic      [           1:0]           bmu_vit_cycle,
+    input job_t                                 bmu_vit_job,
+    input logic                                 context_read_enable,
+    input logic      [ROW_ADDR_W-1:0]           context_read_address,
+    input logic                                 context_write_enable,
+    input logic      [ROW_ADDR_W-1:0]           context_write_address,
+    input logic                                 acs_valid_s7,
+    input logic      [           1:0]           acs_cycle_s7,
+    input logic      [     STATE_W:0]           acs_num_states_s7,
+    input logic                                 acs_write_s7,
+    input logic      [      ENDS-1:0][PM_W-1:0] acs_metric_s7,
+    input logic                                 vit_det_valid,
+    input job_t                                 vit_det_job,
+    input logic                                 vit_egress_valid,
+    input decision_t                            vit_egress_decision
+);
+
+  localparam int unsigned SPREAD_W = PM_W + 2;
+  localparam int unsigned SPREAD_LIMIT = 2 ** (PM_W - 1);
+  localparam int unsigned AGE_W = 6;
+  localparam int unsigned WRITE_BACK_LIMIT = 32;
+  localparam logic [1:0] LAST_CYCLE = 2'(SLOT_CYCLES - 1);
+  localparam int unsigned COUNT_W = 4;
+
+  // metric spread over the valid states of one job
+  logic [STATES-1:0][PM_W-1:0] metric_gathered;
+  logic [STATES-1:0][PM_W-1:0] metric_complete;
+  logic signed [SPREAD_W-1:0] spread_high;
+  logic signed [SPREAD_W-1:0] spread_low;
+  logic [SPREAD_W-1:0] spread;
+
+  always_ff @(posedge clk) begin
+    if (acs_valid_s7) begin
+      for (int k = 0; k < ENDS; k++) begin
+        metric_gathered[{acs_cycle_s7, 2'(k)}] <= acs_metric_s7[k];
+      end
+    end
+  end
+
+  always_comb begin
+    metric_complete = metric_gathered;
+    for (int k = 0; k < ENDS; k++) begin
+      metric_complete[{acs_cycle_s7, 2'(k)}] = acs_metric_s7[k];
+    end
+    spread_high = '0;
+    spread_low  = '0;
+    for (int e = 1; e < STATES; e++) begin
+      logic signed [PM_W-1:0] difference;
+      difference = $signed(metric_complete[e] - metric_complete[0]);
+      if ((STATE_W + 1)'(e) < acs_num_states_s7) begin
+        if (SPREAD_W'(difference) > spread_high) begin
+          spread_high = SPREAD_W'(difference);
+        end
+        if (SPREAD_W'(difference) < spread_low) begin
+          spread_low = SPREAD_W'(difference);
+        end
+      end
+    end
+    spread = spread_high - spread_low;
+  end
+
+  a_metric_spread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(acs_valid_s7 && acs_write_s7 && (acs_cycle_s7 == LAST_CYCLE))
+      || (spread < SPREAD_W'(SPREAD_LIMIT)))
+  else $error("path metric spread %0d reaches 2^%0d", spread, PM_W - 1);
+
+  // input groups
+  logic last_valid;
+  logic [1:0] last_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+      last_cycle <= '0;
+    end else begin
+      last_valid <= bmu_vit_valid;
+      last_cycle <= bmu_vit_cycle;
+    end
+  end
+
+  a_input_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !bmu_vit_valid || (bmu_vit_cycle == ((last_valid && (last_cycle != LAST_CYCLE))
+      ? last_cycle + 1'b1 : 2'd0)))
+  else $error("branch-metric cycles out of sequence");
+
+  a_input_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(last_valid && (last_cycle != LAST_CYCLE)) || bmu_vit_valid)
+  else $error("branch-metric group cut short");
+
+  // context rows
+  logic [NUM_CHANNELS-1:0][AGE_W-1:0] context_age;
+  logic [NUM_CHANNELS-1:0] context_busy;
+  channel_t write_channel;
+
+  assign write_channel = channel_t'(context_write_address >> 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_busy <= '0;
+      context_age  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (bmu_vit_valid && (bmu_vit_cycle == '0) && (bmu_vit_job.channel == channel_t'(c))
+            && (bmu_vit_job.index >= job_index_t'(FIRST_MF_JOB))) begin
+          context_busy[c] <= 1'b1;
+          context_age[c]  <= '0;
+        end else if (context_write_enable && (write_channel == channel_t'(c))
+            && (context_write_address[1:0] == LAST_CYCLE)) begin
+          context_busy[c] <= 1'b0;
+        end else if (context_busy[c] && (context_age[c] != '1)) begin
+          context_age[c] <= context_age[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_context_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(context_read_enable && context_write_enable
+      && (context_read_address == context_write_address)))
+  else $error("context row read while it is written");
+
+  a_context_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(context_write_enable && (context_write_address[1:0] == LAST_CYCLE))
+      || (context_busy[write_channel] && (context_age[write_channel] < AGE_W'(WRITE_BACK_LIMIT))))
+  else $error("context written back late");
+
+  a_context_reentry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bmu_vit_valid && (bmu_vit_cycle == '0)) || !context_busy[bmu_vit_job.channel])
+  else $error("channel re-entered before its context was written back");
+
+  // jobs in flight, one depth-one strobe each at a fixed latency
+  logic [LATENCY-1:0] job_history;
+  job_t [LATENCY-1:0] job_record;
+  logic [COUNT_W-1:0] jobs_in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_history <= '0;
+      jobs_in_flight <= '0;
+    end else begin
+      job_history <= {job_history[LATENCY-2:0], bmu_vit_valid && (bmu_vit_cycle == '0)};
+      jobs_in_flight <= jobs_in_flight + COUNT_W'(bmu_vit_valid && (bmu_vit_cycle == '0))
+          - COUNT_W'(vit_det_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    job_record <= {job_record[LATENCY-2:0], bmu_vit_job};
+  end
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {bmu_vit_valid, vit_det_valid, vit_egress_valid}
+  ))
+  else $error("Viterbi strobes unknown");
+
+  a_det_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) vit_det_valid == job_history[LATENCY-1])
+  else $error("depth-one strobe does not follow its job");
+
+  a_det_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !vit_det_valid || (vit_det_job == job_record[LATENCY-1]))
+  else $error("depth-one strobe carries the wrong job");
+
+  a_job_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_in_flight <= COUNT_W'(JOB_SLOTS))
+  else $error("more Viterbi jobs in flight than job slots");
+
+  a_decision_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vit_egress_valid == (vit_det_valid
+      && (vit_det_job.index >= job_index_t'(FIRST_DECISION_JOB))))
+  else $error("decision strobe without a decision job");
+
+  a_decision_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !vit_egress_valid || ((vit_egress_decision.channel == vit_det_job.channel)
+      && (vit_egress_decision.symbol_number
+      == vit_det_job.index - job_index_t'(FIRST_DECISION_JOB))))
+  else $error("decision carries the wrong symbol number");
+
+endmodule
+
+bind pg_viterbi pg_viterbi_checker u_viterbi_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .bmu_vit_valid        (bmu_vit_valid),
+    .bmu_vit_cycle        (bmu_vit_cycle),
+    .bmu_vit_job          (bmu_vit_job),
+    .context_read_enable  (context_read_enable),
+    .context_read_address (context_read_address),
+    .context_write_enable (context_write_enable),
+    .context_write_address(context_write_address),
+    .acs_valid_s7         (acs_valid_s7),
+    .acs_cycle_s7         (tag_s7.cycle),
+    .acs_num_states_s7    (entry_s7.num_states),
+    .acs_write_s7         (entry_s7.write_context),
+    .acs_metric_s7        (new_metric_s7),
+    .vit_det_valid        (vit_det_valid),
+    .vit_det_job          (vit_det_job),
+    .vit_egress_valid     (vit_egress_valid),
+    .vit_egress_decision  (vit_egress_decision)
+);
