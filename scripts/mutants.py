@@ -52,10 +52,10 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"valid|state|count|enable|credit|pending|hold|grant|ready|flush|full|"
-    r"empty|done|phase|spacing|flight|index|age|reset|discard|select")
+    r"empty|done|phase|spacing|flight|index|age|reset|discard|select|rst_n|first|last|request")
 
 SKIP_LINE = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localparam|parameter|"
-                       r"typedef|assert|assume|cover|`|\)|\(|end|begin|case|default)")
+                       r"typedef|assert|assume|cover|`|\)|\(|end|begin|case|default|for\s*\()")
 
 
 def unit_test(path):
