@@ -59,7 +59,7 @@ Output stream
 
 A beat holds ``32 / bps`` decisions of one channel (32 for GMSK, 16 for the
 quaternary modes), least significant first, or fewer when a partial word is
-flushed. TUSER gives the number of valid symbols and the symbol number of
+flushed. Bits above the valid symbols of a flushed word are zero. TUSER gives the number of valid symbols and the symbol number of
 the first one, counted from 0 at the start of the channel's context. Beats
 of one channel are in symbol order. The order of beats of different channels
 is free. While TREADY is low the block stops issuing jobs once its output
@@ -116,7 +116,7 @@ set.
 Channel registers
 ~~~~~~~~~~~~~~~~~
 
-Offsets ``0x00`` to ``0x4C`` are shadow configuration registers. Software
+Offsets ``0x00`` to ``0x48`` are shadow configuration registers. Software
 writes them freely, and they take effect together at a commit. Reading them
 returns the shadow value. Offsets ``0xC0`` to ``0xC8`` read back the active
 configuration.
@@ -229,8 +229,11 @@ exceed 128,000 ksym/s or 512,000 kS/s, where a channel's input rate is
 ``SPS`` 0x4000 to 0x8000, at most three distinct pulses among the TED mask,
 the FDD pulse and the monitor pulse, ``RESEED_JUMP`` at most ``8 * SPS``
 (half a symbol), and ``LOCK_WINDOW`` at least 16. Ranges are checked only
-when the new configuration has ``enable`` set. A refused commit leaves the
-active configuration unchanged and records the reason.
+when the new configuration has ``enable`` set. When several reasons apply,
+the range reasons are reported first in the order of their codes (3 to 7),
+then symbol load (1), then input load (2). A refused commit leaves the active
+configuration unchanged, sends no partial word, and records its reason in
+``STATUS``, where it stays until another commit is refused.
 
 An applied commit copies every shadow register to the active configuration.
 It starts a new context when it enables a disabled channel, or changes the
@@ -239,8 +242,11 @@ enabled channel. Enabling a disabled channel discards the samples left in
 its partition. A new context on a channel that stays enabled keeps them and
 starts at the next unread sample. A commit that disables the channel, or
 starts a new context, first sends the channel's partial output word.
-``COMMIT_JOB`` records the job number of the channel's next job (0 for a new
-context).
+The flush happens after the commit has passed admission, and the commit is
+checked once more when the flush is done. If another channel's commit has
+taken the remaining load in between, the commit is then refused after its
+flush. ``COMMIT_JOB`` records the job number of the channel's next job (0 for
+a new context).
 
 Where requests meet
 -------------------
@@ -268,4 +274,9 @@ sample beat in the first cycle after    accepted once TREADY is high, which is
 reset                                   the third cycle after ``rst_n`` rises
 output stall during a commit flush      the commit waits for a free output
                                         entry beyond the reserved ones
+event and its W1C clear in one cycle    the event is set
+counter increment and                   the counter is cleared
+``CMD.clear_counters`` in one cycle
+soft reset after a commit has started   the commit completes first, then the
+its flush or admission                  soft reset
 ======================================  =======================================
