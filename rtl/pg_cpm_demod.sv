@@ -272,6 +272,7 @@ module pg_cpm_demod
     .rst_n                     (reset_sync_n),
     .regs_active_cfg           (regs_active_cfg),
     .regs_commit_applied       (regs_commit_applied),
+    .regs_context_start        (regs_context_start),
     .det_loop_valid            (det_loop_valid),
     .det_loop_job              (det_loop_job),
     .det_loop_errors_valid     (det_loop_errors_valid),

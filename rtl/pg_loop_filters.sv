@@ -7,6 +7,7 @@ module pg_loop_filters
     input  logic                                  rst_n,
     input  chan_cfg_t     [NUM_CHANNELS-1:0]      regs_active_cfg,
     input  logic          [NUM_CHANNELS-1:0]      regs_commit_applied,
+    input  logic          [NUM_CHANNELS-1:0]      regs_context_start,
     input  logic                                  det_loop_valid,
     input  job_t                                  det_loop_job,
     input  logic                                  det_loop_errors_valid,
@@ -61,7 +62,7 @@ module pg_loop_filters
     return key;
   endfunction
 
-  // context start detection
+  // context start, by a commit that changes the context fields or by a soft reset
   context_key_t [NUM_CHANNELS-1:0] context_key_r1;
   logic [NUM_CHANNELS-1:0] context_start;
 
@@ -77,7 +78,8 @@ module pg_loop_filters
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      context_start[c] = (context_key(regs_active_cfg[c]) != context_key_r1[c]);
+      context_start[c] = (context_key(regs_active_cfg[c]) != context_key_r1[c]) ||
+          regs_context_start[c];
     end
   end
 

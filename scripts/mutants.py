@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -161,11 +162,9 @@ def draw(arguments):
 def run_one(row, root, timeout):
     work = os.path.join(root, "build", "mutants", f"m{int(row['id']):02d}")
     shutil.rmtree(work, ignore_errors=True)
-    tracked = subprocess.run(["git", "ls-files"], check=True, capture_output=True,
-                             text=True).stdout.split()
-    for path in tracked:
-        os.makedirs(os.path.join(work, os.path.dirname(path)), exist_ok=True)
-        shutil.copy2(path, os.path.join(work, path))
+    os.makedirs(work)
+    archive = subprocess.run(["git", "archive", "HEAD"], check=True, capture_output=True).stdout
+    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
     target = os.path.join(work, row["file"])
     with open(target) as handle:
         lines = handle.readlines()
@@ -203,12 +202,15 @@ def run(arguments):
         rows = [row for row in rows if row["test"] in arguments.tests.split(",")]
     root = os.getcwd()
     results = []
-    for row in rows:
-        outcome, detail = run_one(row, root, arguments.timeout)
-        results.append((row, outcome))
-        print(f"mutant {row['id']:>2} {row['test']:<16} {outcome} {row['file']}:{row['line']}")
-        if detail:
-            print(detail)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = [pool.submit(run_one, row, root, arguments.timeout) for row in rows]
+        for row, future in zip(rows, futures):
+            outcome, detail = future.result()
+            results.append((row, outcome))
+            print(f"mutant {row['id']:>2} {row['test']:<16} {outcome} {row['file']}:{row['line']}",
+                  flush=True)
+            if detail:
+                print(detail)
     killed = sum(1 for _, outcome in results if outcome == "killed")
     others = len(results) - killed
     print(f"mutants: {killed} passed, {others} failed")
@@ -225,6 +227,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--tests", default="")
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--jobs", type=int, default=4)
     arguments = parser.parse_args()
     if arguments.command == "draw":
         draw(arguments)

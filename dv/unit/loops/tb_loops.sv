@@ -73,6 +73,7 @@ module tb_loops
       .rst_n                     (rst_n),
       .regs_active_cfg           (regs_active_cfg),
       .regs_commit_applied       (regs_commit_applied),
+      .regs_context_start        ('0),
       .det_loop_valid            (det_loop_valid),
       .det_loop_job              (det_loop_job),
       .det_loop_errors_valid     (det_loop_errors_valid),
