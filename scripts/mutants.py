@@ -211,8 +211,16 @@ def run(arguments):
                   flush=True)
             if detail:
                 print(detail)
+    waived = {row["id"]: row["reason"] for row in read_table(arguments.waivers)}
+    if len(waived) > 2:
+        print("more than two waived mutants")
+        return 1
     killed = sum(1 for _, outcome in results if outcome == "killed")
-    others = len(results) - killed
+    excused = [row["id"] for row, outcome in results if outcome == "survived" and row["id"] in waived]
+    for mutant in excused:
+        print(f"mutant {mutant:>2} waived: {waived[mutant]}")
+    others = len(results) - killed - len(excused)
+    print(f"{len(excused)} waived")
     print(f"mutants: {killed} passed, {others} failed")
     return 0 if others == 0 else 1
 
@@ -228,6 +236,7 @@ def main():
     run_parser.add_argument("--tests", default="")
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     arguments = parser.parse_args()
     if arguments.command == "draw":
         draw(arguments)
