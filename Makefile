@@ -37,6 +37,8 @@ FORMAL_TARGETS := formal-scheduler formal-viterbi
 -include dv/formal/scheduler/test.mk
 -include dv/formal/viterbi/test.mk
 -include dv/mutants/mutants.mk
+-include dv/coverage/coverage.mk
+-include dv/tests/targets/test.mk
 -include syn/syn.mk
 
 .PHONY: help lint elab test formal coverage coefficients sine-table \
