@@ -428,6 +428,126 @@ void test_load(Bench &bench) {
   check_all(bench, 200000);
 }
 
+// detection-loss loops, tracking gains in every state and no frequency loop
+pg::Config detection_config(const LoopSettings &loop, uint32_t symrate) {
+  pg::Config config = gmsk_config(loop, 0, symrate, 0x4000);
+  config.reg[pg::REG_CTRL] &= ~(1u << 20);
+  config.reg[pg::REG_GAIN_TIMING_ACQ] = loop.number("gain_timing_bt0.001_sps4");
+  config.reg[pg::REG_GAIN_TIMING_TRK] = loop.number("gain_timing_bt0.001_sps4");
+  config.reg[pg::REG_GAIN_FREQ_ACQ] = 0;
+  config.reg[pg::REG_GAIN_FREQ_TRK] = 0;
+  config.reg[pg::REG_GAIN_PHASE_ACQ] = loop.number("gain_phase_bt0.01");
+  config.reg[pg::REG_GAIN_PHASE_TRK] = loop.number("gain_phase_bt0.01");
+  config.reg[pg::REG_GAIN_PHINT_ACQ] = 0;
+  config.reg[pg::REG_GAIN_PHINT_TRK] = 0;
+  config.reg[pg::REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[pg::REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+  return config;
+}
+
+// one noisy segment per channel at one Es/N0
+void test_detection_segment(Bench &bench, double es_n0_db, uint64_t symbols) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  const pg::Config config = detection_config(gmsk.loop, 8000);
+  std::vector<std::shared_ptr<ModulatorSource>> sources;
+  for (unsigned c = 0; c < kChannels; ++c) {
+    pg::CpmSettings settings;
+    settings.timing_offset = 0.3;
+    settings.phase_offset = 0.3;
+    settings.noise = true;
+    settings.es_n0_db = es_n0_db;
+    settings.seed = 61000 + c;
+    sources.push_back(std::make_shared<ModulatorSource>(settings));
+    start_channel(bench, c, config, sources.back());
+  }
+  bench.run(symbols * kClockKhz / 8000);
+  check_all(bench, 300000);
+
+  uint64_t errors = 0, compared = 0, words = 0;
+  for (unsigned c = 0; c < kChannels; ++c) {
+    const std::vector<uint8_t> received = bench.decisions(c);
+    const std::vector<int> &sent = sources[c]->symbols();
+    uint64_t channel_errors = 0, channel_compared = 0;
+    for (size_t k = 3000; k < received.size() && k < sent.size(); ++k) {
+      channel_errors += received[k] != sent[k];
+      ++channel_compared;
+    }
+    char text[160];
+    std::snprintf(text, sizeof text, "segment channel %u seed %" PRIu64 " esn0 %.2f decisions %zu compared %" PRIu64
+                  " errors %" PRIu64, c, uint64_t(61000 + c), es_n0_db, received.size(), channel_compared,
+                  channel_errors);
+    bench.note(text);
+    if (received.size() < symbols / 2) bench.error("channel " + std::to_string(c) + " made too few decisions");
+    errors += channel_errors;
+    compared += channel_compared;
+    words += bench.channel(c).beats;
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "Es/N0 %.2f dB: %" PRIu64 " errors in %" PRIu64 " symbols (BER %.2e), %" PRIu64
+                " words compared with the bit-true model", es_n0_db, errors, compared,
+                compared ? double(errors) / double(compared) : 1.0, words);
+  bench.note(text);
+}
+
+// open-loop S-curve with one channel per offset and every loop at zero gain. All channels carry
+// the same data to keep the pattern noise common to the points, and the probe starts once the
+// trellis has settled.
+void test_scurve(Bench &bench, unsigned select) {
+  const char *names[3] = {"ted", "ped", "fdd"};
+  const double first[3] = {-0.1875, -0.375, -0.0375};
+  const double step[3] = {0.025, 0.05, 0.005};
+  const unsigned length = 8000;
+  const uint64_t seed = 62000 + select;
+
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  pg::Config config = gmsk_config(gmsk.loop, 0, 8000, 0x4000);
+  for (unsigned r = pg::REG_GAIN_TIMING_ACQ; r <= pg::REG_GAIN_PHINT_TRK; ++r) config.reg[r] = 0;
+  double offsets[kChannels];
+  for (unsigned c = 0; c < kChannels; ++c) {
+    offsets[c] = first[select] + step[select] * c;
+    pg::CpmSettings settings;
+    settings.seed = seed;
+    if (select == 0) settings.timing_offset = offsets[c];
+    if (select == 1) settings.phase_offset = offsets[c];
+    if (select == 2) settings.freq_offset = offsets[c];
+    start_channel(bench, c, config, std::make_shared<ModulatorSource>(settings));
+  }
+  bench.run(200 * kClockKhz / 8000);
+
+  pg::Config probing = config;
+  probing.reg[pg::REG_PROBE] = 1 | (select << 1) | (length << 16);
+  uint32_t jobs[kChannels];
+  for (unsigned c = 0; c < kChannels; ++c) {
+    const CommitResult result = bench.commit(c, probing);
+    if (!result.applied) throw TestFailure("probe commit of channel " + std::to_string(c) + " refused");
+    jobs[c] = result.commit_job;
+  }
+
+  // probe-done event on every channel
+  uint32_t done = 0;
+  for (unsigned round = 0; done != (1u << kChannels) - 1; ++round) {
+    if (round > 200) throw TestFailure("probes did not complete");
+    bench.run(5000);
+    for (unsigned c = 0; c < kChannels; ++c)
+      if (!(done >> c & 1) && (bench.apb_read(channel_base(c) + kRegEvent) & 0x80)) done |= 1u << c;
+  }
+
+  for (unsigned c = 0; c < kChannels; ++c) {
+    const uint32_t status = bench.apb_read(channel_base(c) + kRegStatus);
+    if (status & 0x40) bench.error("channel " + std::to_string(c) + " probe still running after its done event");
+    const uint64_t low = bench.apb_read(channel_base(c) + kRegProbeSumLow);
+    const uint64_t high = bench.apb_read(channel_base(c) + kRegProbeSumHigh);
+    const int64_t sum = int64_t(((high << 32) | low) << 16) >> 16;
+    char text[200];
+    std::snprintf(text, sizeof text, "scurve %s ctrl 0x%08x offset %.6f seed %" PRIu64 " job %u length %u sum %" PRId64,
+                  names[select], config.reg[pg::REG_CTRL], offsets[c], seed, jobs[c], length, sum);
+    bench.note(text);
+  }
+  check_all(bench, 300000);
+}
+
 struct TestCase {
   const char *name;
   uint64_t budget;
@@ -449,6 +569,10 @@ std::vector<TestCase> test_cases() {
       {"flood", 2000000, test_flood},
       {"full_load", 2000000, test_full_load},
       {"load", 2000000, test_load},
+      {"detect_segment", 3000000, [](Bench &b) { test_detection_segment(b, 9.0, 12000); }},
+      {"scurve_ted", 2000000, [](Bench &b) { test_scurve(b, 0); }},
+      {"scurve_ped", 2000000, [](Bench &b) { test_scurve(b, 1); }},
+      {"scurve_fdd", 2000000, [](Bench &b) { test_scurve(b, 2); }},
   };
 }
 

@@ -1,0 +1,50 @@
+VERILATOR ?= verilator
+CXX ?= g++
+
+TARGETS_DIR := build/targets
+TARGETS_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/tb -Idv/model
+TARGETS_MODELS := dv/tb/cpm_modulator.cpp dv/model/pg_model.cpp dv/model/pg_float_model.cpp
+TARGETS_HEADERS := dv/tb/cpm_modulator.h dv/model/pg_model.h dv/model/pg_float_model.h
+TARGETS_CASES := dv/tests/cases
+TARGETS_SEED ?= 1
+TARGETS_TOP := $(TARGETS_DIR)/coherent/Vtb_top
+TARGETS_TOP_SOURCES := dv/tb/tb_top.cpp dv/tb/top_bench.cpp dv/tb/cpm_modulator.cpp dv/model/pg_model.cpp
+TARGETS_SIM_F ?= rtl/pg_sim.f
+
+.PHONY: target-detection-loss target-scurves
+
+$(TARGETS_DIR)/detection_loss: dv/tests/targets/detection_loss.cpp $(TARGETS_MODELS) $(TARGETS_HEADERS)
+	@mkdir -p $(TARGETS_DIR)
+	$(CXX) $(TARGETS_CXXFLAGS) -o $@ dv/tests/targets/detection_loss.cpp $(TARGETS_MODELS)
+
+$(TARGETS_DIR)/scurves: dv/tests/targets/scurves.cpp $(TARGETS_MODELS) $(TARGETS_HEADERS)
+	@mkdir -p $(TARGETS_DIR)
+	$(CXX) $(TARGETS_CXXFLAGS) -o $@ dv/tests/targets/scurves.cpp $(TARGETS_MODELS)
+
+# own copy of the coherent top-level harness, so a test-top build running at the same time is not disturbed
+$(TARGETS_TOP): $(TARGETS_TOP_SOURCES) dv/tb/top_bench.h dv/tb/cpm_modulator.h dv/model/pg_model.h \
+		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
+	@mkdir -p $(TARGETS_DIR)/coherent
+	$(VERILATOR) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=1 \
+		-f $(TARGETS_SIM_F) -Mdir $(TARGETS_DIR)/coherent -o Vtb_top \
+		-CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -DPG_TB_COHERENT=1" \
+		$(addprefix $(CURDIR)/,$(TARGETS_TOP_SOURCES)) > $(TARGETS_DIR)/coherent/build.log 2>&1 \
+		|| { tail -30 $(TARGETS_DIR)/coherent/build.log; echo "targets: coherent build failed"; exit 1; }
+
+# a failed top-level run still leaves its log, and the comparison then fails on the missing verdict
+target-detection-loss: $(TARGETS_DIR)/detection_loss $(TARGETS_TOP)
+	@mkdir -p $(TARGETS_DIR)/logs
+	-$(TARGETS_TOP) detect_segment --seed $(TARGETS_SEED) > $(TARGETS_DIR)/logs/detect_segment.log 2>&1
+	@cat $(TARGETS_DIR)/logs/detect_segment.log
+	$(TARGETS_DIR)/detection_loss --cases $(TARGETS_CASES) --segment $(TARGETS_DIR)/logs/detect_segment.log
+
+target-scurves: $(TARGETS_DIR)/scurves $(TARGETS_TOP)
+	@mkdir -p $(TARGETS_DIR)/logs
+	@rm -f $(TARGETS_DIR)/logs/scurve_*.log
+	@for test in scurve_ted scurve_ped scurve_fdd; do \
+		$(TARGETS_TOP) $$test --seed $(TARGETS_SEED) > $(TARGETS_DIR)/logs/$$test.log 2>&1 & \
+	done; wait
+	@cat $(TARGETS_DIR)/logs/scurve_ted.log $(TARGETS_DIR)/logs/scurve_ped.log $(TARGETS_DIR)/logs/scurve_fdd.log \
+		> $(TARGETS_DIR)/logs/scurves.log
+	$(TARGETS_DIR)/scurves --cases $(TARGETS_CASES) $(TARGETS_DIR)/logs/scurves.log
