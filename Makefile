@@ -22,6 +22,7 @@ noncoherent_PARAM := 0
 UNIT_TESTS := unit-ingress unit-egress unit-scheduler unit-apb-regs \
 	unit-front-end unit-mf-bank unit-viterbi unit-loops
 MODEL_TESTS := unit-model unit-signal
+TARGET_TESTS := target-detection-loss target-scurves
 FORMAL_TARGETS := formal-scheduler formal-viterbi
 
 -include dv/unit/ingress/test.mk
@@ -65,7 +66,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		tcl syn/elab_check.tcl"
 	@grep -q "Found and reported 0 problems" build/elab-$*/yosys.log
 
-test: $(UNIT_TESTS) $(MODEL_TESTS) test-top
+test: $(UNIT_TESTS) $(MODEL_TESTS) $(TARGET_TESTS) test-top
 
 formal: $(FORMAL_TARGETS)
 
