@@ -1,17 +1,20 @@
 module pg_bmu
   import pg_pkg::*;
-(
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  chan_cfg_t   [      NUM_CHANNELS-1:0]           regs_active_cfg,
-    input  profile_t    [          PROFILES-1:0]           regs_profiles,
-    input  logic                                           mf_bmu_valid,
-    input  job_t                                           mf_bmu_job,
-    input  mf_outputs_t                                    mf_bmu_fresh,
-    output logic                                           bmu_vit_valid,
-    output logic        [                   1:0]           bmu_vit_cycle,
-    output job_t                                           bmu_vit_job,
-    output logic        [BRANCHES_PER_CYCLE-1:0][BM_W-1:0] bmu_vit_metrics
+#(
+    parameter bit COHERENT = 1'b1
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  chan_cfg_t   [      NUM_CHANNELS-1:0]            regs_active_cfg,
+    input  profile_t    [          PROFILES-1:0]            regs_profiles,
+    input  logic                                            mf_bmu_valid,
+    input  job_t                                            mf_bmu_job,
+    input  mf_outputs_t                                     mf_bmu_fresh,
+    output logic                                            bmu_vit_valid,
+    output logic        [                   1:0]            bmu_vit_cycle,
+    output job_t                                            bmu_vit_job,
+    output logic        [BRANCHES_PER_CYCLE-1:0][ BM_W-1:0] bmu_vit_metrics,
+    output logic        [BRANCHES_PER_CYCLE-1:0][2*Q_W-1:0] bmu_vit_correlations
 );
 
   localparam int unsigned HALF_TURN = 2 ** (ANGLE_W - 1);
@@ -22,6 +25,10 @@ module pg_bmu
   localparam int unsigned CYCLE_W = 2;
   localparam logic [CYCLE_W-1:0] LAST_CYCLE = CYCLE_W'(SLOT_CYCLES - 1);
   localparam logic signed [LAMBDA_W-1:0] LAMBDA_LIMIT = LAMBDA_W'(BM_LIMIT);
+  localparam int unsigned CORRELATION_SHIFT = 4;
+  localparam logic signed [LAMBDA_W-1:0] CORRELATION_MAX = LAMBDA_W'(2 ** (Q_W - 1) - 1);
+  localparam logic signed [LAMBDA_W-1:0] CORRELATION_MIN = -LAMBDA_W'(2 ** (Q_W - 1));
+  localparam int unsigned QUARTER_TURN = 2 ** (ANGLE_W - 2);
 
   typedef logic [HALF_TURN-1:0][PROJ_W-1:0] proj_set_t;
 
@@ -57,6 +64,38 @@ module pg_bmu
 
   function automatic logic [LAMBDA_W-1:0] round_constant(input logic [BM_SHIFT_W-1:0] shift);
     return (shift == '0) ? '0 : LAMBDA_W'(1) << (shift - 1'b1);
+  endfunction
+
+  function automatic term_select_t angle_select(input logic enable,
+                                                input logic [ANGLE_W-1:0] angle);
+    term_select_t term_select;
+    term_select.enable = enable;
+    term_select.negate = angle[ANGLE_W-1];
+    term_select.index  = angle[ANGLE_W-2:0];
+    return term_select;
+  endfunction
+
+  function automatic logic [PAIR_W-1:0] pair_sum(
+      input proj_set_t low_proj, input proj_set_t high_proj, input term_select_t low_select,
+      input term_select_t high_select);
+    return PAIR_W'($signed(select_term(low_proj, low_select))) +
+        PAIR_W'($signed(select_term(high_proj, high_select))) +
+        PAIR_W'(low_select.enable && low_select.negate);
+  endfunction
+
+  function automatic logic [CARRY_W-1:0] pair_carry(input logic low_carry, input logic high_carry);
+    return CARRY_W'(low_carry) + CARRY_W'(high_carry);
+  endfunction
+
+  function automatic logic [Q_W-1:0] correlation(input logic [LAMBDA_W-1:0] rounded);
+    logic signed [LAMBDA_W-1:0] shifted;
+    shifted = $signed(rounded) >>> CORRELATION_SHIFT;
+    if (shifted > CORRELATION_MAX) begin
+      return CORRELATION_MAX[Q_W-1:0];
+    end else if (shifted < CORRELATION_MIN) begin
+      return CORRELATION_MIN[Q_W-1:0];
+    end
+    return shifted[Q_W-1:0];
   endfunction
 
   // capture
@@ -157,11 +196,8 @@ module pg_bmu
     for (int k = 0; k < ENDS; k++) begin
       for (int j = 0; j < BRANCHES; j++) begin
         for (int p = 0; p < PULSES; p++) begin
-          logic [ANGLE_W-1:0] angle;
-          angle = issue_branches_s2[k][j].angle[p] + tilt_s2;
-          term_selects_next[k][j][p].enable = control_s2.detect_mask[p];
-          term_selects_next[k][j][p].negate = angle[ANGLE_W-1];
-          term_selects_next[k][j][p].index = angle[ANGLE_W-2:0];
+          term_selects_next[k][j][p] =
+              angle_select(control_s2.detect_mask[p], issue_branches_s2[k][j].angle[p] + tilt_s2);
         end
       end
     end
@@ -204,14 +240,17 @@ module pg_bmu
       for (int k = 0; k < ENDS; k++) begin
         for (int j = 0; j < BRANCHES; j++) begin
           for (int h = 0; h < 2; h++) begin
-            pair_sum_s4[k][j][h] <=
-                PAIR_W'($signed(select_term(proj_s3[2*h], term_selects_s3[k][j][2*h]))) +
-                PAIR_W'($signed(select_term(proj_s3[2*h+1], term_selects_s3[k][j][2*h+1]))) +
-                PAIR_W'(term_selects_s3[k][j][2*h].enable && term_selects_s3[k][j][2*h].negate);
+            pair_sum_s4[k][j][h] <= pair_sum(
+                proj_s3[2*h],
+                proj_s3[2*h+1],
+                term_selects_s3[k][j][2*h],
+                term_selects_s3[k][j][2*h+1]
+            );
           end
-          pair_carry_s4[k][j] <=
-              CARRY_W'(term_selects_s3[k][j][1].enable && term_selects_s3[k][j][1].negate)
-              + CARRY_W'(term_selects_s3[k][j][3].enable && term_selects_s3[k][j][3].negate);
+          pair_carry_s4[k][j] <= pair_carry(
+              term_selects_s3[k][j][1].enable && term_selects_s3[k][j][1].negate,
+              term_selects_s3[k][j][3].enable && term_selects_s3[k][j][3].negate
+          );
         end
       end
     end
@@ -219,7 +258,10 @@ module pg_bmu
 
   // branch sums with the rounding constant
   logic lambda_valid_s5;
+  // the noncoherent build leaves the shift unread
+  // verilator lint_off UNUSEDSIGNAL
   metric_tag_t lambda_tag_s5;
+  // verilator lint_on UNUSEDSIGNAL
   logic [ENDS-1:0][BRANCHES-1:0][LAMBDA_W-1:0] lambda_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,7 +279,8 @@ module pg_bmu
         for (int j = 0; j < BRANCHES; j++) begin
           lambda_s5[k][j] <= LAMBDA_W'($signed(pair_sum_s4[k][j][0])) +
               LAMBDA_W'($signed(pair_sum_s4[k][j][1])) + LAMBDA_W'(pair_carry_s4[k][j]) +
-              round_constant(pair_tag_s4.bm_shift);
+              (COHERENT ? round_constant(pair_tag_s4.bm_shift) :
+               round_constant(BM_SHIFT_W'(CORRELATION_SHIFT)));
         end
       end
     end
@@ -256,29 +299,107 @@ module pg_bmu
     end
   end
 
-  logic [BRANCHES_PER_CYCLE-1:0][BM_W-1:0] metrics_next;
-
-  always_comb begin
-    for (int k = 0; k < ENDS; k++) begin
-      for (int j = 0; j < BRANCHES; j++) begin
-        logic signed [LAMBDA_W-1:0] shifted;
-        shifted = $signed(lambda_s5[k][j]) >>> lambda_tag_s5.bm_shift;
-        if (shifted > LAMBDA_LIMIT) begin
-          metrics_next[BRANCHES*k+j] = BM_W'(LAMBDA_LIMIT);
-        end else if (shifted < -LAMBDA_LIMIT) begin
-          metrics_next[BRANCHES*k+j] = BM_W'(-LAMBDA_LIMIT);
-        end else begin
-          metrics_next[BRANCHES*k+j] = BM_W'(shifted);
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (lambda_valid_s5) begin
       bmu_vit_job <= lambda_tag_s5.job;
-      bmu_vit_metrics <= metrics_next;
     end
+  end
+
+  if (COHERENT) begin : g_metrics
+    logic [BRANCHES_PER_CYCLE-1:0][BM_W-1:0] metrics_next;
+
+    always_comb begin
+      for (int k = 0; k < ENDS; k++) begin
+        for (int j = 0; j < BRANCHES; j++) begin
+          logic signed [LAMBDA_W-1:0] shifted;
+          shifted = $signed(lambda_s5[k][j]) >>> lambda_tag_s5.bm_shift;
+          if (shifted > LAMBDA_LIMIT) begin
+            metrics_next[BRANCHES*k+j] = BM_W'(LAMBDA_LIMIT);
+          end else if (shifted < -LAMBDA_LIMIT) begin
+            metrics_next[BRANCHES*k+j] = BM_W'(-LAMBDA_LIMIT);
+          end else begin
+            metrics_next[BRANCHES*k+j] = BM_W'(shifted);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lambda_valid_s5) begin
+        bmu_vit_metrics <= metrics_next;
+      end
+    end
+
+    assign bmu_vit_correlations = '0;
+  end else begin : g_correlations
+    // the in-phase sums are those of the coherent metric, and the quadrature
+    // sums use the same projections a quarter turn on
+    term_selects_t quadrature_selects_s3;
+    logic [ENDS-1:0][BRANCHES-1:0][1:0][PAIR_W-1:0] quadrature_pair_sum_s4;
+    logic [ENDS-1:0][BRANCHES-1:0][CARRY_W-1:0] quadrature_pair_carry_s4;
+    logic [ENDS-1:0][BRANCHES-1:0][LAMBDA_W-1:0] quadrature_s5;
+
+    always_ff @(posedge clk) begin
+      if (issue_active_s2) begin
+        for (int k = 0; k < ENDS; k++) begin
+          for (int j = 0; j < BRANCHES; j++) begin
+            for (int p = 0; p < PULSES; p++) begin
+              quadrature_selects_s3[k][j][p] <= angle_select(
+                  control_s2.detect_mask[p],
+                  issue_branches_s2[k][j].angle[p] + tilt_s2 + ANGLE_W'(QUARTER_TURN)
+              );
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (angle_valid_s3) begin
+        for (int k = 0; k < ENDS; k++) begin
+          for (int j = 0; j < BRANCHES; j++) begin
+            for (int h = 0; h < 2; h++) begin
+              quadrature_pair_sum_s4[k][j][h] <= pair_sum(
+                  proj_s3[2*h],
+                  proj_s3[2*h+1],
+                  quadrature_selects_s3[k][j][2*h],
+                  quadrature_selects_s3[k][j][2*h+1]
+              );
+            end
+            quadrature_pair_carry_s4[k][j] <= pair_carry(
+                quadrature_selects_s3[k][j][1].enable && quadrature_selects_s3[k][j][1].negate,
+                quadrature_selects_s3[k][j][3].enable && quadrature_selects_s3[k][j][3].negate
+            );
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pair_valid_s4) begin
+        for (int k = 0; k < ENDS; k++) begin
+          for (int j = 0; j < BRANCHES; j++) begin
+            quadrature_s5[k][j] <= LAMBDA_W'($signed(quadrature_pair_sum_s4[k][j][0])) +
+                LAMBDA_W'($signed(quadrature_pair_sum_s4[k][j][1])) + LAMBDA_W
+                '(quadrature_pair_carry_s4[k][j]) + round_constant(BM_SHIFT_W'(CORRELATION_SHIFT));
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lambda_valid_s5) begin
+        for (int k = 0; k < ENDS; k++) begin
+          for (int j = 0; j < BRANCHES; j++) begin
+            bmu_vit_correlations[BRANCHES*k+j] <= {
+              correlation(quadrature_s5[k][j]), correlation(lambda_s5[k][j])
+            };
+          end
+        end
+      end
+    end
+
+    assign bmu_vit_metrics = '0;
   end
 
 endmodule

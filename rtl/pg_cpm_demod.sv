@@ -79,6 +79,7 @@ module pg_cpm_demod
   logic [1:0] bmu_vit_cycle;
   job_t bmu_vit_job;
   logic [BRANCHES_PER_CYCLE-1:0][BM_W-1:0] bmu_vit_metrics;
+  logic [BRANCHES_PER_CYCLE-1:0][2*Q_W-1:0] bmu_vit_correlations;
   logic vit_det_valid;
   job_t vit_det_job;
   depth_one_t vit_det_branch;
@@ -216,7 +217,9 @@ module pg_cpm_demod
     .mf_bmu_prev    (mf_bmu_prev)
   );
 
-  pg_bmu u_bmu (
+  pg_bmu #(
+    .COHERENT(COHERENT)
+  ) u_bmu (
     .clk            (clk),
     .rst_n          (reset_sync_n),
     .regs_active_cfg(regs_active_cfg),
@@ -227,10 +230,13 @@ module pg_cpm_demod
     .bmu_vit_valid  (bmu_vit_valid),
     .bmu_vit_cycle  (bmu_vit_cycle),
     .bmu_vit_job    (bmu_vit_job),
-    .bmu_vit_metrics(bmu_vit_metrics)
+    .bmu_vit_metrics(bmu_vit_metrics),
+    .bmu_vit_correlations(bmu_vit_correlations)
   );
 
-  pg_viterbi u_viterbi (
+  pg_viterbi #(
+    .COHERENT(COHERENT)
+  ) u_viterbi (
     .clk                (clk),
     .rst_n              (reset_sync_n),
     .regs_active_cfg    (regs_active_cfg),
@@ -239,6 +245,7 @@ module pg_cpm_demod
     .bmu_vit_cycle      (bmu_vit_cycle),
     .bmu_vit_job        (bmu_vit_job),
     .bmu_vit_metrics    (bmu_vit_metrics),
+    .bmu_vit_correlations(bmu_vit_correlations),
     .vit_det_valid      (vit_det_valid),
     .vit_det_job        (vit_det_job),
     .vit_det_branch     (vit_det_branch),

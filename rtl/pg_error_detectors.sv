@@ -589,7 +589,10 @@ module pg_error_detectors
   end
 
   // monitor error
+  // the noncoherent build forms its timing error separately
+  // verilator lint_off UNUSEDSIGNAL
   logic signed [ERR_W-1:0] ted_error_s9;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed [ERR_W-1:0] ped_error_s9;
   logic signed [ERR_W-1:0] monitor_error_s9;
 
@@ -601,24 +604,104 @@ module pg_error_detectors
     end
   end
 
+  // noncoherent timing error
+  logic valid_final;
+  det_tag_t tag_final;
+  errors_t errors_final;
+
+  if (COHERENT) begin : g_coherent_ted
+    assign valid_final = valid_s9;
+    assign tag_final = tag_s9;
+    assign errors_final.ted = ted_error_s9;
+    assign errors_final.ped = ped_error_s9;
+    assign errors_final.fdd = fdd_error_s9;
+    assign errors_final.monitor = monitor_error_s9;
+  end else begin : g_noncoherent_ted
+    logic signed [ERR_W-1:0] ted_error_s10;
+    logic valid_s10;
+    det_tag_t tag_s10;
+    logic signed [ERR_W-1:0] ped_error_s10;
+    logic signed [ERR_W-1:0] fdd_error_s10;
+    logic signed [ERR_W-1:0] monitor_error_s10;
+    logic [PULSES-1:0][DL_W-1:0] early_late_i;
+    logic [PULSES-1:0][DL_W-1:0] early_late_q;
+
+    always_comb begin
+      for (int p = 0; p < PULSES; p++) begin
+        early_late_i[p] = head_entry.early_late[p].i;
+        early_late_q[p] = head_entry.early_late[p].q;
+      end
+    end
+
+    pg_det_ted #(
+        .VALUE_W (DL_W),
+        .RESULT_W(DL_PROJ_W),
+        .SUM_W   (TREE_W)
+    ) u_ted (
+        .clk(clk),
+        .stage_valid({
+          valid_s9,
+          valid_s8,
+          valid_s7,
+          valid_s6,
+          valid_s5,
+          valid_s4,
+          valid_s3,
+          valid_s2,
+          valid_s1,
+          vit_det_valid
+        }),
+        .early_late_i(early_late_i),
+        .early_late_q(early_late_q),
+        .angle(vit_det_branch.angle),
+        .start_ref_i(vit_det_branch.start_ref_i),
+        .start_ref_q(vit_det_branch.start_ref_q),
+        .ted_mask_s4(ted_mask_s4),
+        .in_phase_s6(ted_sum_s6),
+        .ted_error_s10(ted_error_s10)
+    );
+
+    // the extra stage delays every error of the job
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_s10 <= 1'b0;
+      end else begin
+        valid_s10 <= valid_s9;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_s9) begin
+        tag_s10 <= tag_s9;
+        ped_error_s10 <= ped_error_s9;
+        fdd_error_s10 <= fdd_error_s9;
+        monitor_error_s10 <= monitor_error_s9;
+      end
+    end
+
+    assign valid_final = valid_s10;
+    assign tag_final = tag_s10;
+    assign errors_final.ted = ted_error_s10;
+    assign errors_final.ped = ped_error_s10;
+    assign errors_final.fdd = fdd_error_s10;
+    assign errors_final.monitor = monitor_error_s10;
+  end
+
   // outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_loop_valid <= 1'b0;
     end else begin
-      det_loop_valid <= valid_s9;
+      det_loop_valid <= valid_final;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s9) begin
-      det_loop_job          <= tag_s9.job;
-      det_loop_errors_valid <= tag_s9.errors_valid;
-      if (tag_s9.errors_valid) begin
-        det_loop_errors.ted     <= ted_error_s9;
-        det_loop_errors.ped     <= ped_error_s9;
-        det_loop_errors.fdd     <= fdd_error_s9;
-        det_loop_errors.monitor <= monitor_error_s9;
+    if (valid_final) begin
+      det_loop_job          <= tag_final.job;
+      det_loop_errors_valid <= tag_final.errors_valid;
+      if (tag_final.errors_valid) begin
+        det_loop_errors <= errors_final;
       end else begin
         det_loop_errors <= '0;
       end

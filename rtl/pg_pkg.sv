@@ -218,6 +218,8 @@ package pg_pkg;
 
   // best path at traceback depth one
   typedef struct packed {
+    logic signed [Q_W-1:0] start_ref_i;
+    logic signed [Q_W-1:0] start_ref_q;
     logic [PULSES-1:0][ANGLE_W-1:0] angle;
     logic [SYMBOL_W-1:0] symbol;
     logic [STATE_W-1:0] end_state;

@@ -7,6 +7,7 @@ rtl/pg_bmu_project.sv
 rtl/pg_cpm_demod.sv
 rtl/pg_det_project.sv
 rtl/pg_det_queue.sv
+rtl/pg_det_ted.sv
 rtl/pg_egress.sv
 rtl/pg_egress_queue.sv
 rtl/pg_error_detectors.sv
@@ -31,4 +32,5 @@ rtl/pg_scheduler_arbiter.sv
 rtl/pg_sine_table.sv
 rtl/pg_vit_acs.sv
 rtl/pg_vit_best.sv
+rtl/pg_vit_reference.sv
 rtl/pg_viterbi.sv

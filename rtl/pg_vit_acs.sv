@@ -1,29 +1,35 @@
 module pg_vit_acs #(
-    parameter  int unsigned STATES     = 16,
-    parameter  int unsigned ENDS       = 4,
-    parameter  int unsigned BRANCHES   = 4,
-    parameter  int unsigned METRIC_W   = 16,
-    parameter  int unsigned BM_W       = 13,
-    parameter  int unsigned SURVIVOR_W = 64,
-    parameter  int unsigned SYMBOL_W   = 2,
-    localparam int unsigned STATE_W    = $clog2(STATES),
-    localparam int unsigned BRANCH_W   = $clog2(BRANCHES)
+    parameter  int unsigned STATES           = 16,
+    parameter  int unsigned ENDS             = 4,
+    parameter  int unsigned BRANCHES         = 4,
+    parameter  int unsigned METRIC_W         = 16,
+    parameter  int unsigned BM_W             = 13,
+    parameter  int unsigned SURVIVOR_W       = 64,
+    parameter  int unsigned SYMBOL_W         = 2,
+    parameter  int unsigned BRANCH_PAYLOAD_W = 1,
+    parameter  int unsigned STATE_PAYLOAD_W  = 1,
+    localparam int unsigned STATE_W          = $clog2(STATES),
+    localparam int unsigned BRANCH_W         = $clog2(BRANCHES)
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              acs_valid_s1,
-    input  logic [  STATES-1:0][  METRIC_W-1:0]               old_metric_s1,
-    input  logic [    ENDS-1:0][  BRANCHES-1:0][ STATE_W-1:0] start_state_s1,
-    input  logic [    ENDS-1:0][  BRANCHES-1:0][SYMBOL_W-1:0] symbol_s1,
-    input  logic [    ENDS-1:0][  BRANCHES-1:0][    BM_W-1:0] branch_metric_s1,
-    input  logic [BRANCHES-1:0]                               branch_enable_s1,
-    input  logic [    ENDS-1:0]                               end_enable_s1,
-    input  logic [  STATES-1:0][SURVIVOR_W-1:0]               old_survivor_s2,
-    output logic                                              acs_valid_s3,
-    output logic [    ENDS-1:0][  METRIC_W-1:0]               new_metric_s3,
-    output logic [    ENDS-1:0][SURVIVOR_W-1:0]               new_survivor_s3,
-    output logic [    ENDS-1:0][  BRANCH_W-1:0]               winner_s3,
-    output logic [    ENDS-1:0][   STATE_W-1:0]               winner_start_s3
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            acs_valid_s1,
+    input  logic [  STATES-1:0][        METRIC_W-1:0]                       old_metric_s1,
+    input  logic [    ENDS-1:0][        BRANCHES-1:0][         STATE_W-1:0] start_state_s1,
+    input  logic [    ENDS-1:0][        BRANCHES-1:0][        SYMBOL_W-1:0] symbol_s1,
+    input  logic [    ENDS-1:0][        BRANCHES-1:0][            BM_W-1:0] branch_metric_s1,
+    input  logic [BRANCHES-1:0]                                             branch_enable_s1,
+    input  logic [    ENDS-1:0]                                             end_enable_s1,
+    input  logic [    ENDS-1:0][        BRANCHES-1:0][BRANCH_PAYLOAD_W-1:0] branch_payload_s1,
+    input  logic [  STATES-1:0][      SURVIVOR_W-1:0]                       old_survivor_s2,
+    input  logic [  STATES-1:0][ STATE_PAYLOAD_W-1:0]                       old_state_payload_s2,
+    output logic                                                            acs_valid_s3,
+    output logic [    ENDS-1:0][        METRIC_W-1:0]                       new_metric_s3,
+    output logic [    ENDS-1:0][      SURVIVOR_W-1:0]                       new_survivor_s3,
+    output logic [    ENDS-1:0][        BRANCH_W-1:0]                       winner_s3,
+    output logic [    ENDS-1:0][         STATE_W-1:0]                       winner_start_s3,
+    output logic [    ENDS-1:0][BRANCH_PAYLOAD_W-1:0]                       new_branch_payload_s3,
+    output logic [    ENDS-1:0][ STATE_PAYLOAD_W-1:0]                       new_state_payload_s3
 );
 
   // a beats b when the difference, read modulo 2^METRIC_W, is positive
@@ -40,6 +46,7 @@ module pg_vit_acs #(
   logic [ENDS-1:0][BRANCHES-1:0][SYMBOL_W-1:0] symbol_s2;
   logic [BRANCHES-1:0] branch_enable_s2;
   logic [ENDS-1:0] end_enable_s2;
+  logic [ENDS-1:0][BRANCHES-1:0][BRANCH_PAYLOAD_W-1:0] branch_payload_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,6 +70,7 @@ module pg_vit_acs #(
       symbol_s2 <= symbol_s1;
       branch_enable_s2 <= branch_enable_s1;
       end_enable_s2 <= end_enable_s1;
+      branch_payload_s2 <= branch_payload_s1;
     end
   end
 
@@ -103,11 +111,15 @@ module pg_vit_acs #(
           });
           winner_s3[k] <= winner[k];
           winner_start_s3[k] <= winner_start[k];
+          new_branch_payload_s3[k] <= branch_payload_s2[k][winner[k]];
+          new_state_payload_s3[k] <= old_state_payload_s2[winner_start[k]];
         end else begin
           new_metric_s3[k] <= '0;
           new_survivor_s3[k] <= '0;
           winner_s3[k] <= '0;
           winner_start_s3[k] <= '0;
+          new_branch_payload_s3[k] <= '0;
+          new_state_payload_s3[k] <= '0;
         end
       end
     end

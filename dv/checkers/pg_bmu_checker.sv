@@ -3,14 +3,15 @@ module pg_bmu_checker
 #(
     parameter int unsigned LATENCY = 6
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    mf_bmu_valid,
-    input job_t                                    mf_bmu_job,
-    input logic                                    bmu_vit_valid,
-    input logic [                   1:0]           bmu_vit_cycle,
-    input job_t                                    bmu_vit_job,
-    input logic [BRANCHES_PER_CYCLE-1:0][BM_W-1:0] bmu_vit_metrics
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     mf_bmu_valid,
+    input job_t                                     mf_bmu_job,
+    input logic                                     bmu_vit_valid,
+    input logic [                   1:0]            bmu_vit_cycle,
+    input job_t                                     bmu_vit_job,
+    input logic [BRANCHES_PER_CYCLE-1:0][ BM_W-1:0] bmu_vit_metrics,
+    input logic [BRANCHES_PER_CYCLE-1:0][2*Q_W-1:0] bmu_vit_correlations
 );
 
   localparam int unsigned GAP_W = 4;
@@ -107,15 +108,22 @@ module pg_bmu_checker
   ))
   else $error("branch metric outside the clamp range");
 
+  a_values_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !bmu_vit_valid || !$isunknown(
+      {bmu_vit_metrics, bmu_vit_correlations}
+  ))
+  else $error("branch metrics or correlations unknown");
+
 endmodule
 
 bind pg_bmu pg_bmu_checker u_bmu_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .mf_bmu_valid   (mf_bmu_valid),
-    .mf_bmu_job     (mf_bmu_job),
-    .bmu_vit_valid  (bmu_vit_valid),
-    .bmu_vit_cycle  (bmu_vit_cycle),
-    .bmu_vit_job    (bmu_vit_job),
-    .bmu_vit_metrics(bmu_vit_metrics)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .mf_bmu_valid        (mf_bmu_valid),
+    .mf_bmu_job          (mf_bmu_job),
+    .bmu_vit_valid       (bmu_vit_valid),
+    .bmu_vit_cycle       (bmu_vit_cycle),
+    .bmu_vit_job         (bmu_vit_job),
+    .bmu_vit_metrics     (bmu_vit_metrics),
+    .bmu_vit_correlations(bmu_vit_correlations)
 );

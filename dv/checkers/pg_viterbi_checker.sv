@@ -6,24 +6,25 @@ module pg_viterbi_checker
     parameter int unsigned ROW_ADDR_W = 6,
     parameter int unsigned JOB_SLOTS = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 bmu_vit_valid,
-    input logic      [           1:0]           bmu_vit_cycle,
-    input job_t                                 bmu_vit_job,
-    input logic                                 context_read_enable,
-    input logic      [ROW_ADDR_W-1:0]           context_read_address,
-    input logic                                 context_write_enable,
-    input logic      [ROW_ADDR_W-1:0]           context_write_address,
-    input logic                                 acs_valid_s7,
-    input logic      [           1:0]           acs_cycle_s7,
-    input logic      [     STATE_W:0]           acs_num_states_s7,
-    input logic                                 acs_write_s7,
-    input logic      [      ENDS-1:0][PM_W-1:0] acs_metric_s7,
-    input logic                                 vit_det_valid,
-    input job_t                                 vit_det_job,
-    input logic                                 vit_egress_valid,
-    input decision_t                            vit_egress_decision
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  bmu_vit_valid,
+    input logic       [           1:0]           bmu_vit_cycle,
+    input job_t                                  bmu_vit_job,
+    input logic                                  context_read_enable,
+    input logic       [ROW_ADDR_W-1:0]           context_read_address,
+    input logic                                  context_write_enable,
+    input logic       [ROW_ADDR_W-1:0]           context_write_address,
+    input logic                                  acs_valid,
+    input logic       [           1:0]           acs_cycle,
+    input logic       [     STATE_W:0]           acs_num_states,
+    input logic                                  acs_write,
+    input logic       [      ENDS-1:0][PM_W-1:0] acs_metric,
+    input logic                                  vit_det_valid,
+    input job_t                                  vit_det_job,
+    input depth_one_t                            vit_det_branch,
+    input logic                                  vit_egress_valid,
+    input decision_t                             vit_egress_decision
 );
 
   localparam int unsigned SPREAD_W = PM_W + 2;
@@ -41,9 +42,9 @@ module pg_viterbi_checker
   logic [SPREAD_W-1:0] spread;
 
   always_ff @(posedge clk) begin
-    if (acs_valid_s7) begin
+    if (acs_valid) begin
       for (int k = 0; k < ENDS; k++) begin
-        metric_gathered[{acs_cycle_s7, 2'(k)}] <= acs_metric_s7[k];
+        metric_gathered[{acs_cycle, 2'(k)}] <= acs_metric[k];
       end
     end
   end
@@ -51,14 +52,14 @@ module pg_viterbi_checker
   always_comb begin
     metric_complete = metric_gathered;
     for (int k = 0; k < ENDS; k++) begin
-      metric_complete[{acs_cycle_s7, 2'(k)}] = acs_metric_s7[k];
+      metric_complete[{acs_cycle, 2'(k)}] = acs_metric[k];
     end
     spread_high = '0;
     spread_low  = '0;
     for (int e = 1; e < STATES; e++) begin
       logic signed [PM_W-1:0] difference;
       difference = $signed(metric_complete[e] - metric_complete[0]);
-      if ((STATE_W + 1)'(e) < acs_num_states_s7) begin
+      if ((STATE_W + 1)'(e) < acs_num_states) begin
         if (SPREAD_W'(difference) > spread_high) begin
           spread_high = SPREAD_W'(difference);
         end
@@ -72,7 +73,7 @@ module pg_viterbi_checker
 
   a_metric_spread :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(acs_valid_s7 && acs_write_s7 && (acs_cycle_s7 == LAST_CYCLE))
+      !(acs_valid && acs_write && (acs_cycle == LAST_CYCLE))
       || (spread < SPREAD_W'(SPREAD_LIMIT)))
   else $error("path metric spread %0d reaches 2^%0d", spread, PM_W - 1);
 
@@ -171,6 +172,12 @@ module pg_viterbi_checker
   ))
   else $error("Viterbi strobes unknown");
 
+  a_det_branch_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !vit_det_valid || !$isunknown(
+      vit_det_branch
+  ))
+  else $error("depth-one branch unknown");
+
   a_det_latency :
   assert property (@(posedge clk) disable iff (!rst_n) vit_det_valid == job_history[LATENCY-1])
   else $error("depth-one strobe does not follow its job");
@@ -199,7 +206,10 @@ module pg_viterbi_checker
 
 endmodule
 
-bind pg_viterbi pg_viterbi_checker u_viterbi_checker (
+bind pg_viterbi pg_viterbi_checker #(
+    .LATENCY  (BEST_STAGE + 4),
+    .JOB_SLOTS(JOB_SLOTS)
+) u_viterbi_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .bmu_vit_valid        (bmu_vit_valid),
@@ -209,13 +219,14 @@ bind pg_viterbi pg_viterbi_checker u_viterbi_checker (
     .context_read_address (context_read_address),
     .context_write_enable (context_write_enable),
     .context_write_address(context_write_address),
-    .acs_valid_s7         (acs_valid_s7),
-    .acs_cycle_s7         (tag_s7.cycle),
-    .acs_num_states_s7    (entry_s7.num_states),
-    .acs_write_s7         (entry_s7.write_context),
-    .acs_metric_s7        (new_metric_s7),
+    .acs_valid            (acs_valid_write),
+    .acs_cycle            (tag_s[WRITE_STAGE].cycle),
+    .acs_num_states       (entry_write.num_states),
+    .acs_write            (entry_write.write_context),
+    .acs_metric           (new_metric_write),
     .vit_det_valid        (vit_det_valid),
     .vit_det_job          (vit_det_job),
+    .vit_det_branch       (vit_det_branch),
     .vit_egress_valid     (vit_egress_valid),
     .vit_egress_decision  (vit_egress_decision)
 );

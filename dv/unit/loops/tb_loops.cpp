@@ -234,7 +234,8 @@ struct ChannelModel {
   Apply initial() const { return Apply{0, cfg.freq_init, 0}; }
 
   JobExpect job(unsigned channel, uint32_t n, const MfOut &fresh, const MfOut &prev,
-                const std::array<unsigned, kPulses> &angle, std::deque<ProbeExpect> &probes) {
+                const std::array<unsigned, kPulses> &angle, const Cx &start_ref,
+                std::deque<ProbeExpect> &probes) {
     JobExpect x;
     x.context = context;
     x.index = n;
@@ -257,12 +258,13 @@ struct ChannelModel {
         dl[p].i = prev.late[p].i - prev.early[p].i;
         dl[p].q = prev.late[p].q - prev.early[p].q;
       }
-      int64_t ted = 0, ped = 0;
+      int64_t ted = 0, ted_q = 0, ped = 0;
       for (int p = 0; p < kPulses; p++) {
         if ((cfg.ted_mask >> p) & 1) ted += proj(dl[p].i, dl[p].q, angle[p]);
+        if ((cfg.ted_mask >> p) & 1) ted_q += proj(dl[p].i, dl[p].q, angle[p] + 4);
         if ((cfg.ped_mask >> p) & 1) ped += proj(prev.ontime[p].i, prev.ontime[p].q, angle[p] + 4);
       }
-      x.ted = sat(ted, 24);
+      x.ted = kCoherent ? sat(ted, 24) : sat(rnd(start_ref.i * ted + start_ref.q * ted_q, 15), 24);
       x.ped = kCoherent ? sat(ped, 24) : 0;
       const unsigned f = cfg.fdd_pulse;
       const Cx x0 = prev.mid;
@@ -394,6 +396,7 @@ struct PendingStrobe {
   uint32_t index;
   MfOut fresh, prev;
   std::array<unsigned, kPulses> angle;
+  Cx start_ref;
 };
 
 class Bench {
@@ -474,6 +477,12 @@ class Bench {
 
   Cx draw_cx(const Cx &base, int64_t noise) { return Cx{draw(base.i, noise), draw(base.q, noise)}; }
 
+  // start-state references are 16 bits, with the extremes drawn often
+  int64_t draw_ref() {
+    if (rng_() % 16 == 0) return (rng_() & 1) ? 32767 : -32768;
+    return int64_t(rng_() % 65536) - 32768;
+  }
+
   void clear_inputs() {
     top_->cfg_write = 0;
     top_->regs_commit_applied = 0;
@@ -545,8 +554,10 @@ class Bench {
       const PendingStrobe &s = vit->second;
       top_->vit_det_valid = 1;
       top_->vit_det_job = pack_job(s.channel, s.index);
-      uint32_t branch = uint32_t(rng_()) & 0xff;
-      for (int p = 0; p < kPulses; p++) branch |= (s.angle[p] & 15) << (8 + 4 * p);
+      uint64_t branch = uint64_t(rng_()) & 0xff;
+      for (int p = 0; p < kPulses; p++) branch |= uint64_t(s.angle[p] & 15) << (8 + 4 * p);
+      branch |= (uint64_t(s.start_ref.q) & 0xffff) << 24;
+      branch |= (uint64_t(s.start_ref.i) & 0xffff) << 40;
       top_->vit_det_branch = branch;
       vit_events_.erase(vit);
     }
@@ -636,11 +647,12 @@ class Bench {
     std::array<unsigned, kPulses> angle;
     for (int p = 0; p < kPulses; p++) angle[p] = h.stim.random_angles ? unsigned(rng_() & 15) : h.stim.angle[p];
 
-    JobExpect x = h.model.job(c, n, fresh, prev, angle, probe_expect_);
+    const Cx start_ref{draw_ref(), draw_ref()};
+    JobExpect x = h.model.job(c, n, fresh, prev, angle, start_ref, probe_expect_);
     h.expect.push_back(x);
     h.model_jobs[{x.context, n}] = x;
     det_expect_channel_.push_back({c, x});
-    mf_events_[cycle_ + mf_latency_] = PendingStrobe{c, n, fresh, prev, angle};
+    mf_events_[cycle_ + mf_latency_] = PendingStrobe{c, n, fresh, prev, angle, start_ref};
   }
 
   static uint64_t errors_field(const uint32_t *w, int k) { return get_bits(w, 72 - 24 * k, 24); }

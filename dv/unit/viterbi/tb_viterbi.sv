@@ -1,6 +1,8 @@
 module tb_viterbi
   import pg_pkg::*;
-(
+#(
+    parameter bit COHERENT = 1'b1
+) (
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                cfg_write,
@@ -26,6 +28,8 @@ module tb_viterbi
     output logic [   SYMBOL_W-1:0]              det_symbol,
     output logic [    STATE_W-1:0]              det_end_state,
     output logic [   BRANCH_W-1:0]              det_predecessor,
+    output logic [        Q_W-1:0]              det_start_ref_i,
+    output logic [        Q_W-1:0]              det_start_ref_q,
     output logic                                egress_valid,
     output logic [  CHANNEL_W-1:0]              egress_channel,
     output logic [JOB_INDEX_W-1:0]              egress_symbol_number,
@@ -89,38 +93,45 @@ module tb_viterbi
   logic [1:0] bmu_vit_cycle;
   job_t bmu_vit_job;
   logic [BRANCHES_PER_CYCLE-1:0][BM_W-1:0] bmu_vit_metrics;
+  logic [BRANCHES_PER_CYCLE-1:0][2*Q_W-1:0] bmu_vit_correlations;
   job_t vit_det_job;
   depth_one_t vit_det_branch;
   decision_t vit_egress_decision;
 
-  pg_bmu u_bmu (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs_active_cfg(active_cfg),
-      .regs_profiles  (profiles),
-      .mf_bmu_valid   (mf_valid),
-      .mf_bmu_job     (mf_job),
-      .mf_bmu_fresh   (mf_fresh),
-      .bmu_vit_valid  (bmu_valid),
-      .bmu_vit_cycle  (bmu_vit_cycle),
-      .bmu_vit_job    (bmu_vit_job),
-      .bmu_vit_metrics(bmu_vit_metrics)
+  pg_bmu #(
+      .COHERENT(COHERENT)
+  ) u_bmu (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_active_cfg     (active_cfg),
+      .regs_profiles       (profiles),
+      .mf_bmu_valid        (mf_valid),
+      .mf_bmu_job          (mf_job),
+      .mf_bmu_fresh        (mf_fresh),
+      .bmu_vit_valid       (bmu_valid),
+      .bmu_vit_cycle       (bmu_vit_cycle),
+      .bmu_vit_job         (bmu_vit_job),
+      .bmu_vit_metrics     (bmu_vit_metrics),
+      .bmu_vit_correlations(bmu_vit_correlations)
   );
 
-  pg_viterbi u_viterbi (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .regs_active_cfg    (active_cfg),
-      .regs_profiles      (profiles),
-      .bmu_vit_valid      (bmu_valid),
-      .bmu_vit_cycle      (bmu_vit_cycle),
-      .bmu_vit_job        (bmu_vit_job),
-      .bmu_vit_metrics    (bmu_vit_metrics),
-      .vit_det_valid      (det_valid),
-      .vit_det_job        (vit_det_job),
-      .vit_det_branch     (vit_det_branch),
-      .vit_egress_valid   (egress_valid),
-      .vit_egress_decision(vit_egress_decision)
+  pg_viterbi #(
+      .COHERENT(COHERENT)
+  ) u_viterbi (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_active_cfg     (active_cfg),
+      .regs_profiles       (profiles),
+      .bmu_vit_valid       (bmu_valid),
+      .bmu_vit_cycle       (bmu_vit_cycle),
+      .bmu_vit_job         (bmu_vit_job),
+      .bmu_vit_metrics     (bmu_vit_metrics),
+      .bmu_vit_correlations(bmu_vit_correlations),
+      .vit_det_valid       (det_valid),
+      .vit_det_job         (vit_det_job),
+      .vit_det_branch      (vit_det_branch),
+      .vit_egress_valid    (egress_valid),
+      .vit_egress_decision (vit_egress_decision)
   );
 
   assign det_channel = vit_det_job.channel;
@@ -129,6 +140,8 @@ module tb_viterbi
   assign det_symbol = vit_det_branch.symbol;
   assign det_end_state = vit_det_branch.end_state;
   assign det_predecessor = vit_det_branch.predecessor;
+  assign det_start_ref_i = vit_det_branch.start_ref_i;
+  assign det_start_ref_q = vit_det_branch.start_ref_q;
   assign egress_channel = vit_egress_decision.channel;
   assign egress_symbol_number = vit_egress_decision.symbol_number;
   assign egress_value = vit_egress_decision.value;

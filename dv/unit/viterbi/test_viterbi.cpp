@@ -12,7 +12,16 @@
 #include "verilated.h"
 #include "viterbi_model.h"
 
+#ifndef COHERENT_BUILD
+#define COHERENT_BUILD 1
+#endif
+
 namespace {
+
+constexpr bool kCoherent = COHERENT_BUILD != 0;
+// the noncoherent references start at zero and can take some tens of symbols to settle on
+// the sent path, so those decisions are not compared with the sent symbols
+constexpr int64_t kAcquisitionSymbols = kCoherent ? 0 : 64;
 
 using vit::Complex;
 using vit::Profile;
@@ -135,6 +144,13 @@ class Bench {
             same = same && ((top_->det_angle >> (4 * p)) & 15) == expected.branch.angle[p];
           }
           check(same, "depth-one branch", expected.channel, expected.index);
+          bool same_ref =
+              static_cast<int16_t>(top_->det_start_ref_i) == expected.branch.start_ref.i &&
+              static_cast<int16_t>(top_->det_start_ref_q) == expected.branch.start_ref.q;
+          check(same_ref, "depth-one start reference", expected.channel, expected.index);
+          if (expected.branch.start_ref.i != 0 || expected.branch.start_ref.q != 0) {
+            nonzero_refs_++;
+          }
         }
       }
     }
@@ -259,6 +275,7 @@ class Bench {
     ChannelState& ch = channels_[channel];
     ch.active = true;
     ch.restarting = false;
+    ch.cfg.coherent = kCoherent;
     ch.cfg.profile = profile;
     ch.cfg.detect_mask = chance(0.05) ? 0 : uniform(1, 15);
     ch.cfg.bm_shift = uniform(0, 15);
@@ -355,7 +372,9 @@ class Bench {
       if (ch.check_symbols) {
         int sent = ch.sent_symbols.front();
         ch.sent_symbols.pop_front();
-        check(sent == result.decision, "model decision against sent symbol", channel, n);
+        if (n - vit::kFirstDecisionJob >= kAcquisitionSymbols) {
+          check(sent == result.decision, "model decision against sent symbol", channel, n);
+        }
       }
     }
     ch.last_issue = static_cast<int64_t>(cycle_);
@@ -456,6 +475,11 @@ class Bench {
       gap = std::max(gap, ch.model.max_candidate_gap);
     }
     check(spread <= 32760, "path metric spread", -1, -1);
+    // the noncoherent build must exercise its references, and the coherent one keeps them zero
+    check(kCoherent ? nonzero_refs_ == 0 : nonzero_refs_ > jobs_ / 2, "start references exercised",
+          -1, -1);
+    std::printf("%s build, %lld depth-one strobes with a nonzero start reference\n",
+                kCoherent ? "coherent" : "noncoherent", static_cast<long long>(nonzero_refs_));
     std::printf("jobs %lld, restarts %d, latency mf_bmu_valid to vit_det_valid %lld cycles\n",
                 static_cast<long long>(jobs_), restarts_, static_cast<long long>(latency_));
     std::printf("largest path metric spread %lld, largest candidate gap %lld\n",
@@ -478,6 +502,7 @@ class Bench {
   int64_t latency_ = -1;
   int64_t phase_spread_ = 0;
   int64_t jobs_ = 0;
+  int64_t nonzero_refs_ = 0;
   int restarts_ = 0;
   int passed_ = 0;
   int failed_ = 0;

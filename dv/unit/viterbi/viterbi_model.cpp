@@ -53,6 +53,38 @@ int branch_metric(const Profile& profile, const ChannelConfig& cfg,
   return static_cast<int>(std::clamp<int64_t>(bm, -kBmLimit, kBmLimit));
 }
 
+int64_t saturate(int64_t x, int bits) {
+  const int64_t high = (int64_t{1} << (bits - 1)) - 1;
+  return std::clamp<int64_t>(x, -high - 1, high);
+}
+
+Complex correlation(const Profile& profile, const ChannelConfig& cfg,
+                    const std::array<Complex, kPulses>& ontime, int64_t symbol, int end_state,
+                    int j) {
+  const Branch& b = profile.table[end_state][j];
+  int t = tilt(symbol, profile.tilt_step);
+  Complex y;
+  for (int p = 0; p < kPulses; p++) {
+    if ((cfg.detect_mask >> p) & 1) {
+      int a = (b.angle[p] + t) % 16;
+      y.i += projection(ontime[p], a);
+      y.q += projection(ontime[p], (a + 4) % 16);
+    }
+  }
+  return {saturate(round_shift(y.i, 4), kRefBits), saturate(round_shift(y.q, 4), kRefBits)};
+}
+
+int noncoherent_metric(const ChannelConfig& cfg, const Complex& ref, const Complex& r) {
+  int64_t lambda = ref.i * r.i + ref.q * r.q;
+  int64_t bm = round_shift(lambda, 15 + cfg.bm_shift);
+  return static_cast<int>(std::clamp<int64_t>(bm, -kBmLimit, kBmLimit));
+}
+
+Complex updated_ref(const Complex& ref, const Complex& r) {
+  return {saturate(ref.i + round_shift(r.i - ref.i, 3), kRefBits),
+          saturate(ref.q + round_shift(r.q - ref.q, 3), kRefBits)};
+}
+
 bool reaches_all(const Profile& profile, int steps) {
   int s = profile.num_states;
   int m = profile.branches();
@@ -87,9 +119,16 @@ bool Channel::run_job(const Profile& profile, const ChannelConfig& cfg, int64_t 
   for (int e = 0; e < s; e++) {
     std::array<uint16_t, kBranches> cand{};
     std::array<int64_t, kBranches> exact{};
+    std::array<Complex, kBranches> r{};
     for (int j = 0; j < m; j++) {
-      int bm = branch_metric(profile, cfg, ontime, i, e, j);
       const Branch& b = profile.table[e][j];
+      int bm = 0;
+      if (cfg.coherent) {
+        bm = branch_metric(profile, cfg, ontime, i, e, j);
+      } else {
+        r[j] = correlation(profile, cfg, ontime, i, e, j);
+        bm = noncoherent_metric(cfg, context_.ref[b.start], r[j]);
+      }
       cand[j] = static_cast<uint16_t>(context_.metric[b.start] + bm);
       exact[j] = context_.exact_metric[b.start] + bm;
     }
@@ -113,6 +152,10 @@ bool Channel::run_job(const Profile& profile, const ChannelConfig& cfg, int64_t 
     next.survivor[e] = (context_.survivor[b.start] << 2) | static_cast<uint64_t>(b.symbol);
     next.predecessor[e] = w;
     next.exact_metric[e] = exact[w];
+    if (!cfg.coherent) {
+      next.ref[e] = updated_ref(context_.ref[b.start], r[w]);
+      next.start_ref[e] = context_.ref[b.start];
+    }
   }
 
   int best = -1;
@@ -150,6 +193,7 @@ bool Channel::run_job(const Profile& profile, const ChannelConfig& cfg, int64_t 
   result.depth_one.symbol = static_cast<int>((next.survivor[best] >> 2) & 3);
   result.depth_one.end_state = d;
   result.depth_one.predecessor = jd;
+  result.depth_one.start_ref = context_.start_ref[d];
 
   context_ = next;
   return ok;

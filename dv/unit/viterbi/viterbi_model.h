@@ -14,6 +14,7 @@ constexpr int kProfiles = 4;
 constexpr int kFirstMfJob = 5;
 constexpr int kFirstDecisionJob = 36;
 constexpr int kBmLimit = 3276;
+constexpr int kRefBits = 16;
 
 struct Branch {
   int start = 0;
@@ -30,6 +31,7 @@ struct Profile {
 };
 
 struct ChannelConfig {
+  bool coherent = true;
   int profile = 0;
   int detect_mask = 1;
   int bm_shift = 0;
@@ -45,6 +47,7 @@ struct DepthOne {
   int symbol = 0;
   int end_state = 0;
   int predecessor = 0;
+  Complex start_ref;
 };
 
 struct JobResult {
@@ -59,6 +62,8 @@ struct Context {
   std::array<uint64_t, kStates> survivor{};
   std::array<int, kStates> predecessor{};
   std::array<int64_t, kStates> exact_metric{};
+  std::array<Complex, kStates> ref{};
+  std::array<Complex, kStates> start_ref{};
 };
 
 int64_t round_shift(int64_t x, int s);
@@ -67,6 +72,12 @@ int64_t projection(const Complex& v, int angle);
 int branch_metric(const Profile& profile, const ChannelConfig& cfg,
                   const std::array<Complex, kPulses>& ontime, int64_t symbol,
                   int end_state, int j);
+// noncoherent branch correlation r(e, j), saturated to 16 bits
+Complex correlation(const Profile& profile, const ChannelConfig& cfg,
+                    const std::array<Complex, kPulses>& ontime, int64_t symbol, int end_state,
+                    int j);
+int noncoherent_metric(const ChannelConfig& cfg, const Complex& ref, const Complex& r);
+Complex updated_ref(const Complex& ref, const Complex& r);
 
 // true when every state reaches every state in exactly `steps` symbols
 bool reaches_all(const Profile& profile, int steps);
