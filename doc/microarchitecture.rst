@@ -55,7 +55,10 @@ signal group                   contract
                                symbol ``n - 6`` (zero where not computed)
 ``bmu_vit_*``                  four consecutive strobes per job; cycle ``c``
                                carries metrics of ending states ``4c`` to
-                               ``4c + 3``, element ``4 (e mod 4) + j``
+                               ``4c + 3``, element ``4 (e mod 4) + j``;
+                               in the noncoherent build
+                               ``bmu_vit_correlations`` carries the branch
+                               correlations ``r`` in the same order
 ``vit_det_*``                  one strobe per job with the depth-one branch
 ``vit_egress_*``               one strobe per decision (jobs ``n >= 36``)
 ``det_loop_*``                 one strobe per job with the four errors;
@@ -63,6 +66,24 @@ signal group                   contract
 ``loop_sched_done_*``          one strobe per job when its last context
                                write has completed
 =============================  ============================================
+
+Latency
+-------
+
+=============================================  =========  ============
+path                                           coherent   noncoherent
+=============================================  =========  ============
+grant to filter-line samples (FIFO latency 4)  31         31
+filter line to filter outputs                  17         17
+filter outputs to depth-one branch             20         25
+depth-one branch to errors                     10         11
+errors to write-back                           8          8
+grant to write-back                            86         92
+=============================================  =========  ============
+
+The grant-to-write-back latency stays well under the 160 cycles that the
+loop rule allows, and at full load about 23 jobs are in flight, which the
+48-beat output reserve covers.
 
 Per-channel context
 -------------------
@@ -113,8 +134,9 @@ sample FIFO              two banks of 256 words x 256 bits  ``pg_ram_1rw``
 filter line              four banks of 64 x 64 bits, pairs  ``pg_ram_1r1w``
                          of samples interleaved by pair
                          index
-Viterbi context          64 rows x 320 bits, four rows a    ``pg_ram_1r1w``
-                         channel
+Viterbi context          64 rows x 320 bits (576 bits in    ``pg_ram_1r1w``
+                         the noncoherent build), four rows
+                         a channel
 previous filter outputs  flops
 profiles                 flops, written through APB
 output queue             48 beats of flops, one entry
