@@ -13,6 +13,7 @@ TOP_TB_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb
 # build:test pairs; the noncoherent build runs the bit-exact subset
 TOP_TB_RUNS := coherent:acquire_12db coherent:acquire_8db coherent:track_12db coherent:track_8db coherent:rates coherent:global_reset \
 	coherent:backpressure coherent:soft_reset coherent:reconfigure coherent:flood coherent:full_load \
+	coherent:detect_segment coherent:scurve_ted coherent:scurve_ped coherent:scurve_fdd \
 	noncoherent:rates noncoherent:soft_reset noncoherent:reconfigure noncoherent:full_load
 
 TOP_TB_BUILDS := coherent noncoherent
@@ -65,3 +66,25 @@ test-top:
 	echo "$$known known issues failed"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# coverage variant of the coherent build
+# the coverage insertion function is very large, so slow code is built at -O0
+COVERAGE_TOP_DIR := build/coverage/top
+COVERAGE_TOP_SOURCES := $(TOP_TB_SOURCES) dv/coverage/coverage_dump.cpp
+COVERAGE_TOP_SV := dv/coverage/pg_coverage_dump.sv
+COVERAGE_TOP_CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -DPG_TB_COHERENT=1
+
+.PHONY: coverage-top-bin
+
+coverage-top-bin: $(COVERAGE_TOP_DIR)/Vtb_top
+
+$(COVERAGE_TOP_DIR)/Vtb_top: $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS) \
+		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv) | top-tb-sim-list
+	@mkdir -p $(COVERAGE_TOP_DIR)
+	$(VERILATOR) --cc --exe --build -j 8 --assert --x-assign unique --x-initial unique \
+		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=1 \
+		--coverage-line --coverage-user \
+		-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(COVERAGE_TOP_DIR) -o Vtb_top \
+		-CFLAGS "$(COVERAGE_TOP_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
+		$(addprefix $(CURDIR)/,$(COVERAGE_TOP_SOURCES)) > $(COVERAGE_TOP_DIR)/build.log 2>&1 \
+		|| { tail -30 $(COVERAGE_TOP_DIR)/build.log; echo "coverage: top build failed"; exit 1; }
