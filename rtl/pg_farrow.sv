@@ -123,8 +123,7 @@ module pg_farrow
       line_window <= front_farrow_window;
       line_mu <= front_farrow_mu;
       line_count <= front_farrow_count;
-      line_history <= (front_farrow_job.age == '0) ? '0 :
-          channel_history[front_farrow_job.channel];
+      line_history <= (front_farrow_job.age == '0) ? '0 : channel_history[front_farrow_job.channel];
     end
     if (nco_farrow_valid && (32'(nco_farrow_group) < NEW_SAMPLES / LANES)) begin
       line_new[LANES*nco_farrow_group+:LANES] <= nco_farrow_samples;

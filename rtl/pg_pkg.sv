@@ -145,7 +145,7 @@ package pg_pkg;
 
   typedef struct packed {
     logic [GAIN_SHIFT_W-1:0] shift;
-    logic [GAIN_MANT_W-1:0] mantissa;
+    logic [GAIN_MANT_W-1:0]  mantissa;
   } gain_t;
 
   typedef struct packed {
@@ -268,7 +268,7 @@ package pg_pkg;
   } probe_result_t;
 
   function automatic logic [ANGLE_W-1:0] tilt_of_symbol(input logic [ANGLE_W-1:0] symbol_low,
-                                                       input logic [ANGLE_W-1:0] tilt_step);
+                                                        input logic [ANGLE_W-1:0] tilt_step);
     logic [ANGLE_W-1:0] product;
     product = ANGLE_W'(symbol_low * tilt_step);
     return ANGLE_W'(-product);

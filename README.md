@@ -64,8 +64,38 @@ The specification is in `doc/`: `interface.rst` (ports and registers),
 
 ## Measured results
 
-Not yet measured in this tree.
+Every figure below names the make target that measured it. Targets that have
+not been measured are listed under known issues.
+
+| figure | result | target |
+|---|---|---|
+| unit tests | ingress 11, egress 4, scheduler 6, register file 8, front end 30, filter bank 100,011, Viterbi engine about 164,000, loops 46 checks, all passing | `make test` |
+| coherent top level | rates, reset, backpressure, soft reset, reconfiguration, flood, twelve-channel full load and tracking runs bit-exact against the bit-true model | `make test-top` |
+| tracking BER, one GMSK channel at 10 Msym/s | 0 errors in 5,136 symbols at Es/N0 12 dB, 1.2e-3 at 8 dB | `make test-top` (`track_12db`, `track_8db`) |
+| double-precision model BER, GMSK with loops | 7.3e-3 at 6 dB, 6.9e-4 at 8 dB, 7.4e-5 at 9.5 dB | `make unit-signal` |
+| acquisition from a quarter-symbol-rate offset | 27 of 40 runs in the double-precision model (38 required) | `make unit-signal` |
+| flooded channel | drop count exact (42,692 of 42,692), neighbours bit-exact | `make test-top` (`flood`) |
+| twelve channels at 10 Msym/s | eleven neighbours bit-identical to their own model runs with one channel reconfigured, one flooded and one fed noise | `make test-top` (`full_load`) |
+| scheduler service bound | proved by 12-step induction at four channels | `make formal` |
+| path-metric spread | proved by induction (depth 3, two states), exact selection by BMC (depth 5, full width) | `make formal` |
+| planted faults | 28 of 30 killed, 2 shown equivalent and waived | `make mutants` |
 
 ## Known issues
 
-Not yet compiled.
+Each line is a check that fails, a target that is missed or not yet
+measured, or a weakness found by a test or by reasoning. Failing checks are
+also listed in `dv/known_issues.txt`, so they run and print their failure
+without failing the per-landing run.
+
+| issue | reason |
+|---|---|
+| Acquisition target missed: 27 of 40 runs lock within 4,000 symbols from a quarter-symbol-rate offset in the double-precision model, against 38 required (`make unit-signal`, check `acquire_gmsk`) | The FDD estimate at B_nu T_s = 5e-3 jitters by about 0.04 cycles per symbol. Holding it at frequency lock, and then refining it at the tracking gain first, were both tried. The residual left for the coherent phase loop is still above its pull-in range in about a third of the runs. |
+| The top-level runs `acquire_12db` and `acquire_8db` fail on BER (about 0.3) while matching the bit-true model bit for bit (`make test-top`) | The same held-FDD residual. With the frequency loop off, `track_12db` and `track_8db` pass. |
+| False-lock target (quaternary 3RC, 19 of 20 runs) not measured | No test exists yet. Runs of the double-precision model showed both quaternary modes settling in a false lock that the single-pulse monitor TED barely separates from true lock, so the loop files leave the false-lock threshold disabled. |
+| Acquisition target not measured on the RTL, and not in the noncoherent build | Only the double-precision model runs the 40 seeded acquisitions. A side run of that model in the noncoherent build locked none of 40 and was not investigated. |
+| 9 of 25 cover points are not hit at the top level (`make coverage`) | Re-seed, output queue full under stall, flush under stall, and refusals for load, samples-per-symbol and re-seed jump. The refusals and flush under stall are hit in `unit-apb-regs` and `unit-egress`, which are not built with coverage. |
+| Metric-spread induction proved only on a two-state trellis (`make formal`) | The four-state proof did not finish in 20 minutes with any engine. The spread is asserted in every simulation. |
+| `make pnr` and the gate-level start-from-X check have not been run | Not reached. |
+| The lock monitor can declare tracking while the phase slips | Window sums of a slipping phase error average near zero. |
+| A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word. |
+| The ingress write-queue bound is shown by reasoning and simulation only | No formal proof of the 16-word queue. |
