@@ -17,6 +17,9 @@ module pg_mf_lane
   localparam int unsigned STAGES = 8;
   localparam int unsigned COMPONENTS = 2;
   localparam int unsigned PRODUCT_W = 2 * TAP_W;
+  localparam int unsigned TAP_HALF_W = TAP_W / 2;
+  localparam int unsigned PARTIAL_LOW_W = SAMPLE_W + TAP_HALF_W + 1;
+  localparam int unsigned PARTIAL_HIGH_W = SAMPLE_W + TAP_HALF_W;
   localparam int unsigned LEVEL1_TERMS = TAPS / 2;
   localparam int unsigned LEVEL2_TERMS = LEVEL1_TERMS / 2;
   localparam int unsigned LEVEL3_TERMS = 3;
@@ -46,7 +49,8 @@ module pg_mf_lane
 
   logic signed [SAMPLE_W-1:0] operand_sample_s1[COMPONENTS][TAPS];
   logic signed [TAP_W-1:0] operand_tap_s1[TAPS];
-  logic signed [PRODUCT_W-1:0] product_s2[COMPONENTS][TAPS];
+  logic signed [PARTIAL_LOW_W-1:0] product_low_s2[COMPONENTS][TAPS];
+  logic signed [PARTIAL_HIGH_W-1:0] product_high_s2[COMPONENTS][TAPS];
   logic signed [LEVEL1_W-1:0] level1_s3[COMPONENTS][LEVEL1_TERMS];
   logic signed [LEVEL2_W-1:0] level2_s4[COMPONENTS][LEVEL2_TERMS];
   logic signed [LEVEL3_W-1:0] level3_s5[COMPONENTS][LEVEL3_TERMS];
@@ -85,23 +89,31 @@ module pg_mf_lane
     end
   end
 
-  // products
+  // products as two partial products on the tap halves, because a full
+  // 16 x 16 multiply misses the slow corner by a few tens of picoseconds
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       for (int c = 0; c < COMPONENTS; c++) begin
         for (int t = 0; t < TAPS; t++) begin
-          product_s2[c][t] <= PRODUCT_W'(operand_sample_s1[c][t]) * PRODUCT_W'(operand_tap_s1[t]);
+          product_low_s2[c][t] <= PARTIAL_LOW_W'(operand_sample_s1[c][t]) * $signed(
+              {1'b0, operand_tap_s1[t][TAP_HALF_W-1:0]}
+          );
+          product_high_s2[c][t] <= PARTIAL_HIGH_W'(operand_sample_s1[c][t])
+              * PARTIAL_HIGH_W'($signed(operand_tap_s1[t][TAP_W-1:TAP_HALF_W]));
         end
       end
     end
   end
 
-  // adder tree, one level per stage
+  // adder tree, one level per stage, the first level also joining the partial products
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       for (int c = 0; c < COMPONENTS; c++) begin
         for (int k = 0; k < LEVEL1_TERMS; k++) begin
-          level1_s3[c][k] <= LEVEL1_W'(product_s2[c][2*k]) + LEVEL1_W'(product_s2[c][2*k+1]);
+          level1_s3[c][k] <= (LEVEL1_W'(product_high_s2[c][2*k]) <<< TAP_HALF_W)
+              + LEVEL1_W'(product_low_s2[c][2*k])
+              + (LEVEL1_W'(product_high_s2[c][2*k+1]) <<< TAP_HALF_W)
+              + LEVEL1_W'(product_low_s2[c][2*k+1]);
         end
       end
     end
