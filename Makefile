@@ -22,7 +22,7 @@ noncoherent_PARAM := 0
 UNIT_TESTS := unit-ingress unit-egress unit-scheduler unit-apb-regs \
 	unit-front-end unit-mf-bank unit-viterbi unit-loops
 MODEL_TESTS := unit-model unit-signal
-TARGET_TESTS := target-detection-loss target-scurves
+TARGET_TESTS := target-detection-loss target-scurves target-false-lock
 FORMAL_TARGETS := formal-scheduler formal-viterbi
 
 -include dv/unit/ingress/test.mk
@@ -40,6 +40,7 @@ FORMAL_TARGETS := formal-scheduler formal-viterbi
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
 -include dv/tests/targets/test.mk
+-include dv/tests/falselock/test.mk
 -include syn/syn.mk
 
 .PHONY: help lint elab test formal coverage coefficients sine-table \

@@ -548,6 +548,118 @@ void test_scurve(Bench &bench, unsigned select) {
   check_all(bench, 300000);
 }
 
+// probe at the false zero crossing of the 3RC TED, beside an unprobed channel
+// with the same configuration and stimulus that the monitor re-seeds
+void test_probe_false_crossing(Bench &bench) {
+  // delay in symbols where both models' open-loop TED S-curve crosses zero again, rising, at zero phase
+  const double crossing = 0.40625;
+  const unsigned window = 256;
+  const unsigned length = 8 * window;
+  const uint64_t seed = 63000;
+
+  const pg::Profile profile = read_profile_file(cases_dir + "/profile_3rc_h12.txt");
+  const LoopSettings loop = read_loop_file(cases_dir + "/loop_3rc_h12.txt");
+  bench.load_profile(2, profile);
+
+  // monitor pulse 1 as in the false-lock target, threshold near half the mean monitor sum at the crossing
+  pg::Config config;
+  config.reg[pg::REG_CTRL] = 1 | (2u << 1) | (loop.number("detect_mask") << 4) | (loop.number("ted_mask") << 8) |
+                             (loop.number("ped_mask") << 12) | (loop.number("fdd_pulse") << 16) | (1u << 18) |
+                             (loop.number("bm_shift") << 24);
+  config.reg[pg::REG_SYMRATE] = 8000;
+  config.reg[pg::REG_SPS] = 0x4000;
+  config.reg[pg::REG_LOCK_WINDOW] = window;
+  config.reg[pg::REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  const uint64_t file_window = loop.number("lock_window");
+  config.reg[pg::REG_TIMING_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_timing")) * window / file_window);
+  config.reg[pg::REG_PHASE_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_phase")) * window / file_window);
+  config.reg[pg::REG_FALSE_THRESHOLD] = 18 * window;
+  config.reg[pg::REG_RESEED_JUMP] = 0x10000;
+  pg::Config probing = config;
+  probing.reg[pg::REG_PROBE] = 1 | (length << 16);
+
+  pg::CpmSettings settings;
+  settings.bits_per_symbol = 2;
+  settings.h = 0.5;
+  settings.pulse = pg::FrequencyPulse::rc;
+  settings.length = 3;
+  settings.timing_offset = crossing;
+  settings.seed = seed;
+
+  // expected values from the bit-true model alone
+  pg::ChannelModel probed(true, probing, profile, true);
+  pg::ChannelModel free_running(true, config, profile);
+  free_running.set_trace(true);
+  pg::CpmModulator reference(settings);
+  while (probed.probe_running() || probed.jobs() < length + 6) {
+    const pg::IqSample sample = reference.next();
+    probed.push(sample.i, sample.q);
+    free_running.push(sample.i, sample.q);
+    while (probed.probe_running() && probed.step()) {
+    }
+    while (free_running.jobs() < probed.jobs() && free_running.step()) {
+    }
+  }
+  int64_t first_reseed = -1;
+  for (const auto &job : free_running.trace())
+    if (job.reseed) {
+      first_reseed = int64_t(job.job);
+      break;
+    }
+  char text[240];
+  std::snprintf(text, sizeof text,
+                "model at probe done (job %" PRIu64 "): probe sum %" PRId64 ", false locks %" PRIu64
+                " probed and %" PRIu64 " unprobed, first re-seed of the unprobed channel at job %" PRId64,
+                probed.jobs() - 1, probed.probe_sum(), probed.false_locks(), free_running.false_locks(), first_reseed);
+  bench.note(text);
+  if (probed.false_locks() != 0) bench.error("the model re-seeds the probed channel");
+  if (free_running.false_locks() == 0) bench.error("the model does not re-seed the unprobed channel before the probe ends");
+
+  start_channel(bench, 0, probing, std::make_shared<ModulatorSource>(settings));
+  start_channel(bench, 1, config, std::make_shared<ModulatorSource>(settings));
+
+  // both channels polled while the probe runs
+  const uint32_t base = channel_base(0);
+  bool done = false;
+  for (unsigned round = 0; !done; ++round) {
+    if (round > 1000) throw TestFailure("probe did not complete");
+    bench.run(1000);
+    const uint32_t event = bench.apb_read(base + kRegEvent);
+    const uint32_t false_count = bench.apb_read(base + kRegFalseCount);
+    const uint32_t status = bench.apb_read(base + kRegStatus);
+    done = event & 0x80;
+    if (false_count != 0 || (event & 0x10)) {
+      std::snprintf(text, sizeof text, "probed channel: FALSE_COUNT %u, EVENT 0x%02x, STATUS 0x%03x", false_count,
+                    event, status);
+      bench.error(text);
+      break;
+    }
+    if (done) {
+      const uint64_t low = bench.apb_read(base + kRegProbeSumLow);
+      const uint64_t high = bench.apb_read(base + kRegProbeSumHigh);
+      const int64_t sum = int64_t(((high << 32) | low) << 16) >> 16;
+      const uint32_t other_count = bench.apb_read(channel_base(1) + kRegFalseCount);
+      const uint32_t other_event = bench.apb_read(channel_base(1) + kRegEvent);
+      std::snprintf(text, sizeof text,
+                    "probe done at job %u: probe sum %" PRId64 ", lock state %u, FALSE_COUNT %u; unprobed channel "
+                    "FALSE_COUNT %u, EVENT 0x%02x",
+                    bench.apb_read(base + kRegJobCount), sum, (status >> 4) & 3, false_count, other_count,
+                    other_event);
+      bench.note(text);
+      if (sum != probed.probe_sum()) bench.error("probe sum differs from the bit-true model");
+      if (((status >> 4) & 3) != 0) bench.error("lock state moved while the probe ran");
+      if (other_count == 0 || !(other_event & 0x10)) bench.error("unprobed channel was not re-seeded");
+    }
+  }
+
+  // the monitor resumes after the probe, and the scoreboard checks the counters against the model
+  bench.run(1200 * kClockKhz / 8000);
+  check_all(bench, 300000);
+  std::snprintf(text, sizeof text, "at the end: FALSE_COUNT %u probed, %u unprobed",
+                bench.apb_read(base + kRegFalseCount), bench.apb_read(channel_base(1) + kRegFalseCount));
+  bench.note(text);
+}
+
 struct TestCase {
   const char *name;
   uint64_t budget;
@@ -573,6 +685,7 @@ std::vector<TestCase> test_cases() {
       {"scurve_ted", 2000000, [](Bench &b) { test_scurve(b, 0); }},
       {"scurve_ped", 2000000, [](Bench &b) { test_scurve(b, 1); }},
       {"scurve_fdd", 2000000, [](Bench &b) { test_scurve(b, 2); }},
+      {"probe_false_crossing", 2000000, test_probe_false_crossing},
   };
 }
 
