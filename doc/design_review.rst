@@ -39,8 +39,8 @@ covering test in the current tree is listed in the README.
      - medium
      - Each ending state also keeps the reference of its surviving branch's
        start state.
-     - Bit-true model of the noncoherent build (``unit-model``); the
-       noncoherent Viterbi is listed as not built
+     - ``unit-viterbi`` and ``unit-loops`` in the noncoherent build,
+       ``test-top`` noncoherent runs bit-exact against the bit-true model
    * - 4
      - In the coherent build a locked phase loop hides the FDD's drift and the
        phase slips within about 4,000 symbols.
@@ -48,7 +48,8 @@ covering test in the current tree is listed in the README.
      - The FDD acquires first and is held once frequency lock is declared.
        The noncoherent build keeps the FDD tracking.
      - ``unit-loops`` (frequency loop held in lock states 1 and 2),
-       ``test-top`` acquisition from a carrier offset
+       ``unit-signal`` acquisition from a quarter-symbol-rate offset, which
+       misses its target and is a listed known issue
    * - 5
      - A channel enabled in the reset-value mode reads never-written filter
        line, metric and survivor memory, and random metrics break the modulo
@@ -82,14 +83,16 @@ covering test in the current tree is listed in the README.
      - medium
      - The probe freezes the monitor. The monitor ignores errors for the loop
        delay and the window has a minimum.
-     - ``unit-loops`` probe freeze and minimum window
+     - ``unit-loops`` probe freeze and minimum window, ``test-top``
+       ``probe_false_crossing`` on the 3RC profile
    * - 9
      - One 64-bit bank per store delivers 256 bits a slot against thousands of
        bits a job needs.
      - high
      - Every store has a banking and width that fits 256 bits per bank per
        slot, and there are four profiles.
-     - ``make synth`` with memory mapping; full-rate multi-channel top test
+     - ``test-top`` ``full_load`` with twelve channels at 10 Msym/s; unit
+       synthesis with memory mapping (``make synth-unit``)
    * - 10
      - The stated service bound ignored the spacing and in-flight waits, so a
        job could come 156 cycles late.
@@ -111,8 +114,9 @@ covering test in the current tree is listed in the README.
        compare picks the wrong set.
      - high
      - The trellis is tilted. A per-symbol angle offset ``T(i)`` is added to
-       every branch angle, all paths merge within four symbols, and the
-       spread stays below 32,760.
+       every branch angle and all paths merge within four symbols. Branch
+       metrics are clamped at 3,276, so candidates compared in one ACS
+       differ by at most 32,760.
      - ``unit-viterbi`` long favoured-set run with the spread assertion,
        ``formal-viterbi``
    * - 13

@@ -57,7 +57,7 @@ test-top:
 	@passed=0; failed=0; known=0; \
 	for run in $(TOP_TB_RUNS); do \
 		name=$${run%%:*}.$${run#*:}; log=$(TOP_TB_DIR)/logs/$$name.log; \
-		cat $$log; \
+		grep -v -E "^[0-9]+ passed, [0-9]+ failed$$" $$log; \
 		if grep -q "^PASS " $$log && ! grep -q "^FAIL " $$log; then passed=$$((passed + 1)); \
 		elif grep -q "^top.$$name " $(KNOWN_ISSUES); then known=$$((known + 1)); \
 			echo "FAIL $$name (known issue: $$(grep "^top.$$name " $(KNOWN_ISSUES) | cut -d' ' -f2-))"; \

@@ -54,9 +54,11 @@ Two builds come from the top module `pg_cpm_demod` through the parameter
 | `make lint elab test` | the per-landing checks (the test command of `.ci/run`) |
 | `make formal` | SymbiYosys proofs of the scheduler bound and the metric spread |
 | `make coefficients` | regenerates the profile and loop files in `dv/tests/cases` |
-| `make synth` | full-size synthesis and timing on ASAP7 |
+| `make synth` | full-size synthesis and timing on ASAP7 (`make synth-unit UNIT=name` for one unit) |
 | `make pnr` | the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc` |
 | `make mutants` | the planted-fault runs of `dv/mutants/table.tsv` |
+| `make coverage` | line, branch and cover-point coverage of the RTL from the top-level runs |
+| `make target-detection-loss target-scurves target-false-lock` | the measured targets, also run by `make test` |
 
 The specification is in `doc/`: `interface.rst` (ports and registers),
 `datapath.rst` (bit-true algorithm), `microarchitecture.rst` and
