@@ -377,8 +377,21 @@ module pg_mf_bank
     end
   end
 
-  // previous-symbol outputs, one set of flops per channel
-  mf_outputs_t prev_outputs[NUM_CHANNELS];
+  // previous-symbol outputs, one row per channel, read the cycle before the output
+  mf_outputs_t prev_read_data;
+
+  pg_ram_1r1w #(
+      .WIDTH($bits(mf_outputs_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_prev_outputs (
+      .clk          (clk),
+      .read_enable  (pipe_valid[PIPE_DEPTH-1]),
+      .read_address (job_s13.job.channel),
+      .read_data    (prev_read_data),
+      .write_enable (mf_bmu_valid && out_fresh_s17),
+      .write_address(mf_bmu_job.channel),
+      .write_data   (mf_bmu_fresh)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,14 +404,8 @@ module pg_mf_bank
   always_ff @(posedge clk) begin
     if (pipe_valid[PIPE_DEPTH]) begin
       mf_bmu_job    <= job_s13.job;
-      mf_bmu_prev   <= job_s13.prev ? prev_outputs[job_s13.job.channel] : '0;
+      mf_bmu_prev   <= job_s13.prev ? prev_read_data : '0;
       out_fresh_s17 <= job_s13.fresh;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mf_bmu_valid && out_fresh_s17) begin
-      prev_outputs[mf_bmu_job.channel] <= mf_bmu_fresh;
     end
   end
 

@@ -19,6 +19,9 @@ module pg_nco_derotator
   localparam int unsigned INDEX_W = SINE_ADDR_W - 1;
   localparam int unsigned MAGNITUDE_W = SINE_W - 1;
   localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
+  localparam int unsigned TRIG_HALF_W = SINE_W / 2;
+  localparam int unsigned PARTIAL_LOW_W = SAMPLE_W + TRIG_HALF_W + 1;
+  localparam int unsigned PARTIAL_HIGH_W = SAMPLE_W + TRIG_HALF_W;
   localparam int unsigned SUM_W = PRODUCT_W + 2;
   localparam int unsigned ROUND_SHIFT = 15;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (ROUND_SHIFT - 1);
@@ -27,10 +30,15 @@ module pg_nco_derotator
   localparam logic [INDEX_W-1:0] QUARTER = INDEX_W'(1) << (SINE_ADDR_W - 2);
 
   typedef struct packed {
-    logic signed [PRODUCT_W-1:0] i_cos;
-    logic signed [PRODUCT_W-1:0] q_sin;
-    logic signed [PRODUCT_W-1:0] q_cos;
-    logic signed [PRODUCT_W-1:0] i_sin;
+    logic signed [PARTIAL_HIGH_W-1:0] high;
+    logic signed [PARTIAL_LOW_W-1:0]  low;
+  } partial_t;
+
+  typedef struct packed {
+    partial_t i_cos;
+    partial_t q_sin;
+    partial_t q_cos;
+    partial_t i_sin;
   } products_t;
 
   typedef struct packed {
@@ -175,26 +183,45 @@ module pg_nco_derotator
     end
   end
 
-  // products
+  // products as two partial products on the table-value halves, because a
+  // full 16 x 16 multiply leaves almost no margin at the slow corner
+  function automatic partial_t multiply(input logic signed [SAMPLE_W-1:0] sample,
+                                        input logic [SINE_W-1:0] trig);
+    partial_t product;
+    product.high = PARTIAL_HIGH_W'(sample) * PARTIAL_HIGH_W'($signed(trig[SINE_W-1:TRIG_HALF_W]));
+    product.low  = PARTIAL_LOW_W'(sample) * $signed({1'b0, trig[TRIG_HALF_W-1:0]});
+    return product;
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] joined(input partial_t product);
+    return (SUM_W'(product.high) <<< TRIG_HALF_W) + SUM_W'(product.low);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        products_s5[lane].i_cos <= sample_s4[lane].i * $signed(cos_value_s4[lane]);
-        products_s5[lane].q_sin <= sample_s4[lane].q * $signed(sin_value_s4[lane]);
-        products_s5[lane].q_cos <= sample_s4[lane].q * $signed(cos_value_s4[lane]);
-        products_s5[lane].i_sin <= sample_s4[lane].i * $signed(sin_value_s4[lane]);
+        products_s5[lane].i_cos <= multiply(sample_s4[lane].i, cos_value_s4[lane]);
+        products_s5[lane].q_sin <= multiply(sample_s4[lane].q, sin_value_s4[lane]);
+        products_s5[lane].q_cos <= multiply(sample_s4[lane].q, cos_value_s4[lane]);
+        products_s5[lane].i_sin <= multiply(sample_s4[lane].i, sin_value_s4[lane]);
       end
     end
   end
 
-  // sums with the rounding constant
+  // sums of the partial products with the rounding constant
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        sums_s6[lane].i <= SUM_W'(products_s5[lane].i_cos) + SUM_W'(products_s5[lane].q_sin)
-            + ROUND_HALF;
-        sums_s6[lane].q <= SUM_W'(products_s5[lane].q_cos) - SUM_W'(products_s5[lane].i_sin)
-            + ROUND_HALF;
+        sums_s6[lane].i <= joined(
+            products_s5[lane].i_cos
+        ) + joined(
+            products_s5[lane].q_sin
+        ) + ROUND_HALF;
+        sums_s6[lane].q <= joined(
+            products_s5[lane].q_cos
+        ) - joined(
+            products_s5[lane].i_sin
+        ) + ROUND_HALF;
       end
     end
   end

@@ -3,7 +3,7 @@ MF_BANK_BUILD := build/mf/unit
 MF_BANK_SEEDS ?= 1 2 3
 MF_BANK_JOBS ?= 100000
 MF_BANK_CXXFLAGS ?= -O2 -std=c++17
-MF_BANK_SOURCES := rtl/pg_pkg.sv rtl/pg_ram_1r1w.sv rtl/pg_mf_lane.sv rtl/pg_mf_bank.sv \
+MF_BANK_SOURCES := rtl/pg_pkg.sv rtl/pg_ram_1r1w.sv rtl/macros/fakeregfile_64x64.sv rtl/pg_mf_lane.sv rtl/pg_mf_bank.sv \
 	dv/checkers/pg_mf_bank_checker.sv dv/unit/mf_bank/pg_mf_bank_tb.sv
 
 .PHONY: unit-mf-bank
