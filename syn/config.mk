@@ -1,0 +1,41 @@
+ifndef PG_ROOT
+export PG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= pg_cpm_demod
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# sources under the top only, so a unit builds while others are being edited
+export VERILOG_FILES := $(shell tclsh $(PG_ROOT)/syn/rtl_files.tcl $(PG_ROOT) $(DESIGN_NAME))
+ifeq ($(strip $(VERILOG_FILES)),)
+$(error no sources found for $(DESIGN_NAME))
+endif
+export VERILOG_TOP_PARAMS ?= COHERENT 1
+export SDC_FILE = $(PG_ROOT)/syn/constraints.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE =
+export SYNTH_CANONICALIZE_TCL = $(PG_ROOT)/syn/canonicalize.tcl
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros, blackboxed in synthesis through their liberty cells
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export SKIP_INCREMENTAL_REPAIR = 1

@@ -1,0 +1,72 @@
+# Only the slow corner is loaded. Every input port bit seeds its own tags, so
+# the arrival search of a unit with wide configuration ports slows down with
+# each added corner.
+set corner WC
+set ::env(CORNERS) $corner
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Resets have no buffer tree before placement, so recovery and removal checks
+# are left out and only data pins are timed.
+set sta_recovery_removal_checks_enabled 0
+
+set summary_file $::env(TIMING_SUMMARY)
+set report_file [file join [file dirname $summary_file] timing_paths.rpt]
+
+# cell count and area
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+set cells 0
+set macros 0
+set area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set inst_area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  incr cells
+  set area [expr {$area + $inst_area}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $inst_area}]
+  }
+}
+
+# worst setup path
+set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 -sort_by_slack]
+if {[llength $paths] == 0} {
+  puts stderr "report_timing.tcl: no constrained setup path at $corner"
+  exit 1
+}
+set worst [lindex $paths 0]
+set worst_slack [get_property $worst slack]
+set worst_start [get_full_name [get_property $worst startpoint]]
+set worst_end [get_full_name [get_property $worst endpoint]]
+set wns [worst_slack -max -corner $corner]
+set tns [total_negative_slack -max -corner $corner]
+set violators [sta::endpoint_violation_count max]
+
+# full report
+sta::redirect_file_begin $report_file
+report_checks -path_delay max -corner $corner -group_path_count 5 \
+  -format full_clock_expanded -fields {slew cap fanout} -digits 1
+report_checks -path_delay max -corner $corner -group_path_count 50 \
+  -endpoint_path_count 1 -format end -digits 1
+sta::redirect_file_end
+report_checks -path_delay max -corner $corner -format full_clock_expanded -fields {fanout} -digits 1
+
+set channel [open $summary_file w]
+puts $channel "design [$block getName]"
+puts $channel "corner $corner"
+puts $channel [format "period %.0f" [get_property [get_clocks clk] period]]
+puts $channel "cells $cells"
+puts $channel "macros $macros"
+puts $channel [format "area %.2f" $area]
+puts $channel [format "macro_area %.2f" $macro_area]
+puts $channel [format "wns %.1f" $wns]
+puts $channel [format "tns %.1f" $tns]
+puts $channel "violating_endpoints $violators"
+puts $channel [format "worst_slack %.1f" $worst_slack]
+puts $channel "worst_start $worst_start"
+puts $channel "worst_end $worst_end"
+close $channel
+puts "summary in $summary_file, paths in $report_file"

@@ -1,0 +1,26 @@
+{
+  value[$1] = $2
+}
+
+END {
+  numeric = "^-?[0-9]+(\\.[0-9]+)?$"
+  split("period cells macros area macro_area wns tns violating_endpoints worst_slack", numbers, " ")
+  for (i in numbers) {
+    key = numbers[i]
+    if (!(key in value) || value[key] !~ numeric) {
+      printf "timing summary %s: missing or unparsed field %s\n", FILENAME, key > "/dev/stderr"
+      exit 1
+    }
+  }
+  split("design corner worst_start worst_end", names, " ")
+  for (i in names) {
+    if (value[names[i]] == "") {
+      printf "timing summary %s: missing field %s\n", FILENAME, names[i] > "/dev/stderr"
+      exit 1
+    }
+  }
+  printf "%s at %s, %d ps: %d cells, %.1f um2 of which %d macros take %.1f um2, WNS %.1f ps, TNS %.1f ps, %d violating endpoints\n",
+    value["design"], value["corner"], value["period"], value["cells"], value["area"], value["macros"], value["macro_area"],
+    value["wns"], value["tns"], value["violating_endpoints"]
+  printf "worst path %s -> %s, slack %.1f ps\n", value["worst_start"], value["worst_end"], value["worst_slack"]
+}
