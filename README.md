@@ -85,7 +85,7 @@ not been measured are listed under known issues.
 | scheduler service bound | proved by 12-step induction at four channels | `make formal` |
 | path-metric spread | proved by induction (depth 3, two states), exact selection by BMC (depth 5, full width) | `make formal` |
 | planted faults | 28 of 30 killed, 2 shown equivalent and waived | `make mutants` |
-| unit synthesis at the slow corner, 600 MHz, before placement | setup slack front end +25 ps, ingress +352 ps, scheduler +316 ps, register file +355 ps, filter-bank lane +134 ps, BMU +451 ps, Viterbi engine +458 ps, detectors +250 ps, loops and monitor +377 ps, egress +347 ps | `make synth-unit UNIT=name` |
+| unit synthesis at the slow corner, 600 MHz, before placement | setup slack front end +25 ps before its multiply split (derotator alone +248 ps after it), ingress +352 ps, scheduler +316 ps, register file +355 ps, filter-bank lane +134 ps, BMU +451 ps, Viterbi engine +458 ps, detectors +250 ps, loops and monitor +377 ps, egress +347 ps | `make synth-unit UNIT=name` |
 | full-size synthesis, coherent build | 1,167,611 cells, 157,751 um2 including 7 macros | `make synth` |
 | RTL coverage from the coherent top-level runs | 96.75 % of lines, 98.37 % of branches (target 90 %), 16 of 25 cover points | `make coverage` |
 
