@@ -87,7 +87,7 @@ not been measured are listed under known issues.
 | planted faults | 28 of 30 killed, 2 shown equivalent and waived | `make mutants` |
 | unit synthesis at the slow corner, 600 MHz, before placement | setup slack front end +25 ps before its multiply split (derotator alone +248 ps after it), ingress +352 ps, scheduler +316 ps, register file +355 ps, filter-bank lane +134 ps, BMU +451 ps, Viterbi engine +458 ps, detectors +250 ps, loops and monitor +377 ps, egress +347 ps | `make synth-unit UNIT=name` |
 | full-size synthesis, coherent build | 1,167,611 cells, 157,751 um2 including 7 macros | `make synth` |
-| RTL coverage from the coherent top-level runs | 96.75 % of lines, 98.37 % of branches (target 90 %), 16 of 25 cover points | `make coverage` |
+| RTL coverage from the coherent top-level runs | 97.23 % of lines, 98.49 % of branches (target 90 %), 17 of 25 cover points | `make coverage` |
 
 ## Known issues
 
@@ -102,7 +102,7 @@ without failing the per-landing run.
 | The top-level runs `acquire_12db` and `acquire_8db` fail on BER (about 0.3) while matching the bit-true model bit for bit (`make test-top`) | The same held-FDD residual. With the frequency loop off, `track_12db` and `track_8db` pass. |
 | The false-lock figure is not robust | On 160 tuning runs the chosen monitor setting locked in about 98 % of runs, and the first setting tried gave 18 of 20 on the measured seeds. The generated 3RC loop file still recommends monitor pulse 0, which cannot separate false lock from true lock. |
 | Acquisition target not measured on the RTL, and not in the noncoherent build | Only the double-precision model runs the 40 seeded acquisitions. A side run of that model in the noncoherent build locked none of 40 and was not investigated. |
-| 9 of 25 cover points are not hit at the top level (`make coverage`) | Re-seed, output queue full under stall, flush under stall, and refusals for load, samples-per-symbol and re-seed jump. The refusals and flush under stall are hit in `unit-apb-regs` and `unit-egress`, which are not built with coverage. |
+| 8 of 25 cover points are not hit at the top level (`make coverage`) | Output queue full under stall, the scheduler held by the reserve under stall, flush under stall, and refusals for load, samples-per-symbol and re-seed jump. These are exercised in `unit-apb-regs`, `unit-scheduler` and `unit-egress`, which are not built with coverage. |
 | Metric-spread induction proved only on a two-state trellis (`make formal`) | The four-state proof did not finish in 20 minutes with any engine. The spread is asserted in every simulation. |
 | `make pnr` and the gate-level start-from-X check have not been run | Not reached. |
 | Full-size timing before placement is not meaningful | The synchronized reset drives about 23,000 pins from one unbuffered cell, and `make synth` reports -43.9 ns on those paths. Unit slacks above exclude it. The full-size run also predates the last RTL changes and needed a raised memory limit for an array since moved into a RAM wrapper. |
