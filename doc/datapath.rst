@@ -2,7 +2,11 @@ Bit-true datapath
 =================
 
 This chapter defines every arithmetic step of one channel exactly, so that a
-model written from it reproduces the RTL bit for bit. A channel's results
+model written from it reproduces the RTL bit for bit. The signal processing
+follows the thesis *Reduced-Complexity Joint Frequency, Timing and Phase
+Recovery for PAM Based CPM Receivers* (chapters 2, 3, 5 and 7), called the
+reference thesis below, with a cubic Farrow interpolator, a tilted-phase
+trellis and the fixed-point rules given here. A channel's results
 depend only on its own input samples and its own configuration. They never
 depend on other channels or on the cycles at which its jobs ran.
 

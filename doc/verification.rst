@@ -7,8 +7,9 @@ without reference to the RTL. Because a channel's results depend only on its
 own samples and configuration, every channel of a simulation is compared bit
 for bit with its own model instance. A double-precision model of the same
 receiver (``dv/model/pg_float_model``) is the reference for error rates and
-acquisition, and a CPM modulator built from the signal model of the reference
-thesis, chapter 2, produces the stimulus with AWGN and timing, phase and
+acquisition, and a CPM modulator built from the signal model of the
+reference thesis (*Reduced-Complexity Joint Frequency, Timing and Phase
+Recovery for PAM Based CPM Receivers*, chapter 2) produces the stimulus with AWGN and timing, phase and
 frequency offsets. Pulses, trellis tables, S-curve slopes and loop gains come
 from ``scripts/gen_coefficients.py``, which writes the files in
 ``dv/tests/cases``.
