@@ -71,7 +71,7 @@ not been measured are listed under known issues.
 
 | figure | result | target |
 |---|---|---|
-| unit tests | ingress 11, egress 4, scheduler 6, register file 8, front end 30, filter bank 100,011, Viterbi engine about 164,000, loops 46 checks, all passing | `make test` |
+| unit tests | ingress 11, egress 4, scheduler 6, register file 8, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, loops 23 in each build, all passing | `make test` |
 | coherent top level | rates, reset, backpressure, soft reset, reconfiguration, flood, twelve-channel full load and tracking runs bit-exact against the bit-true model | `make test-top` |
 | tracking BER, one GMSK channel at 10 Msym/s | 0 errors in 5,136 symbols at Es/N0 12 dB, 1.2e-3 at 8 dB | `make test-top` (`track_12db`, `track_8db`) |
 | double-precision model BER, GMSK with loops | 7.3e-3 at 6 dB, 6.9e-4 at 8 dB, 7.4e-5 at 9.5 dB | `make unit-signal` |
