@@ -215,7 +215,10 @@ offset             access  description
 
 Other profile offsets are unmapped. A write to a profile used by any enabled
 channel's active or pending configuration completes with PSLVERR and has no
-effect. Reads of profile memory are always allowed.
+effect. Reads of profile memory are always allowed. Profile memory is not
+reset, so a word that has not been written since power-up reads as an
+undefined value, and a channel must not be enabled on a profile that has not
+been loaded.
 
 Commits and admission
 ---------------------
