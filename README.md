@@ -85,7 +85,7 @@ not been measured are listed under known issues.
 | scheduler service bound | proved by 12-step induction at four channels | `make formal` |
 | path-metric spread | proved by induction (depth 3, two states), exact selection by BMC (depth 5, full width) | `make formal` |
 | planted faults | 28 of 30 killed, 2 shown equivalent and waived | `make mutants` |
-| unit synthesis at the slow corner, 600 MHz, before placement | setup slack front end +25 ps before its multiply split (derotator alone +248 ps after it), ingress +352 ps, scheduler +316 ps, register file +355 ps, filter-bank lane +134 ps, BMU +451 ps, Viterbi engine +458 ps, detectors +250 ps, loops and monitor +377 ps, egress +347 ps | `make synth-unit UNIT=name` |
+| unit synthesis at the slow corner, 600 MHz, before placement | setup slack front end +25 ps before its multiply split (derotator alone +248 ps after it), ingress +352 ps, scheduler +316 ps, register file +355 ps, filter bank +134 ps, BMU +451 ps, Viterbi engine +458 ps, detectors +250 ps, loops and monitor +377 ps, egress +347 ps | `make synth-unit UNIT=name` |
 | full-size synthesis, coherent build | 1,167,611 cells, 157,751 um2 including 7 macros | `make synth` |
 | RTL coverage from the coherent top-level runs | 97.23 % of lines, 98.49 % of branches (target 90 %), 17 of 25 cover points | `make coverage` |
 
@@ -106,7 +106,7 @@ without failing the per-landing run.
 | Metric-spread induction proved only on a two-state trellis (`make formal`) | The four-state proof did not finish in 20 minutes with any engine. The spread is asserted in every simulation. |
 | `make pnr` and the gate-level start-from-X check have not been run | Not reached. |
 | Full-size timing before placement is not meaningful | The synchronized reset drives about 23,000 pins from one unbuffered cell, and `make synth` reports -43.9 ns on those paths. Unit slacks above exclude it. The full-size run also predates the last RTL changes and needed a raised memory limit for an array since moved into a RAM wrapper. |
-| The unit slack figures are from synthesis on a partly changing tree | The derotator and filter-bank multiplies were split after their first runs. The filter bank's own run before the split showed -37 ps, and its lane alone shows +134 ps after it. The noncoherent build was synthesized only unit by unit outside `make synth`. |
+| The unit slack figures are from synthesis on a partly changing tree | The derotator and filter-bank multiplies were split after the first runs (the filter bank had -37 ps before, +134 ps after). The whole front end was not synthesized again after its derotator split, and the noncoherent build was synthesized only unit by unit outside `make synth`. |
 | The lock monitor can declare tracking while the phase slips | Window sums of a slipping phase error average near zero. |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word. |
 | The ingress write-queue bound is shown by reasoning and simulation only | No formal proof of the 16-word queue. |
