@@ -25,22 +25,10 @@ MODEL_TESTS := unit-model unit-signal
 TARGET_TESTS := target-detection-loss target-scurves target-false-lock
 FORMAL_TARGETS := formal-scheduler formal-viterbi
 
--include dv/unit/ingress/test.mk
--include dv/unit/egress/test.mk
--include dv/unit/scheduler/test.mk
--include dv/unit/apb_regs/test.mk
--include dv/unit/front_end/test.mk
--include dv/unit/mf_bank/test.mk
--include dv/unit/viterbi/test.mk
--include dv/unit/loops/test.mk
--include dv/tb/test.mk
--include dv/tests/signal/test.mk
--include dv/formal/scheduler/test.mk
--include dv/formal/viterbi/test.mk
+# every test, proof and flow fragment adds its own targets
+-include $(sort $(wildcard dv/unit/*/test.mk dv/tb/test.mk dv/tests/*/test.mk dv/formal/*/test.mk dv/gate/*.mk))
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
--include dv/tests/targets/test.mk
--include dv/tests/falselock/test.mk
 -include syn/syn.mk
 
 .PHONY: help lint elab test formal coverage coefficients sine-table \

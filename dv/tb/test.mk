@@ -6,8 +6,11 @@ TOP_TB_SIM_F ?= rtl/pg_sim.f
 TOP_TB_JOBS ?= 8
 TOP_TB_SEED ?= 1
 KNOWN_ISSUES ?= dv/known_issues.txt
-TOP_TB_SOURCES := dv/tb/tb_top.cpp dv/tb/top_bench.cpp dv/tb/cpm_modulator.cpp dv/model/pg_model.cpp
-TOP_TB_HEADERS := dv/tb/top_bench.h dv/tb/cpm_modulator.h dv/model/pg_model.h
+# test groups each live in dv/tb/tests_<group>.cpp and list their runs in dv/tb/runs_<group>.mk
+TOP_TB_GROUPS ?= $(patsubst dv/tb/tests_%.cpp,%,$(wildcard dv/tb/tests_*.cpp))
+TOP_TB_SOURCES := dv/tb/tb_top.cpp dv/tb/top_tests.cpp dv/tb/top_bench.cpp dv/tb/cpm_modulator.cpp \
+	dv/model/pg_model.cpp $(foreach group,$(TOP_TB_GROUPS),dv/tb/tests_$(group).cpp)
+TOP_TB_HEADERS := dv/tb/top_tests.h dv/tb/top_bench.h dv/tb/cpm_modulator.h dv/model/pg_model.h
 TOP_TB_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb
 
 # build:test pairs; the noncoherent build runs the bit-exact subset
@@ -15,6 +18,8 @@ TOP_TB_RUNS := coherent:acquire_12db coherent:acquire_8db coherent:track_12db co
 	coherent:backpressure coherent:soft_reset coherent:reconfigure coherent:flood coherent:full_load \
 	coherent:detect_segment coherent:scurve_ted coherent:scurve_ped coherent:scurve_fdd coherent:probe_false_crossing \
 	noncoherent:rates noncoherent:soft_reset noncoherent:reconfigure noncoherent:full_load
+
+-include $(foreach group,$(TOP_TB_GROUPS),dv/tb/runs_$(group).mk)
 
 TOP_TB_BUILDS := coherent noncoherent
 TOP_TB_coherent_PARAM := 1

@@ -8,7 +8,7 @@ TARGETS_HEADERS := dv/tb/cpm_modulator.h dv/model/pg_model.h dv/model/pg_float_m
 TARGETS_CASES := dv/tests/cases
 TARGETS_SEED ?= 1
 TARGETS_TOP := $(TARGETS_DIR)/coherent/Vtb_top
-TARGETS_TOP_SOURCES := dv/tb/tb_top.cpp dv/tb/top_bench.cpp dv/tb/cpm_modulator.cpp dv/model/pg_model.cpp
+TARGETS_TOP_SOURCES = $(TOP_TB_SOURCES)
 TARGETS_SIM_F ?= rtl/pg_sim.f
 
 .PHONY: target-detection-loss target-scurves
@@ -22,7 +22,7 @@ $(TARGETS_DIR)/scurves: dv/tests/targets/scurves.cpp $(TARGETS_MODELS) $(TARGETS
 	$(CXX) $(TARGETS_CXXFLAGS) -o $@ dv/tests/targets/scurves.cpp $(TARGETS_MODELS)
 
 # own copy of the coherent top-level harness, so a test-top build running at the same time is not disturbed
-$(TARGETS_TOP): $(TARGETS_TOP_SOURCES) dv/tb/top_bench.h dv/tb/cpm_modulator.h dv/model/pg_model.h \
+$(TARGETS_TOP): $(TARGETS_TOP_SOURCES) $(TOP_TB_HEADERS) \
 		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
 	@mkdir -p $(TARGETS_DIR)/coherent
 	$(VERILATOR) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \

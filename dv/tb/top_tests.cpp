@@ -1,0 +1,112 @@
+#include "top_tests.h"
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+
+namespace tb {
+
+#ifndef PG_TB_COHERENT
+#define PG_TB_COHERENT 1
+#endif
+
+std::string cases_dir = "dv/tests/cases";
+const bool coherent_build = PG_TB_COHERENT != 0;
+
+Gmsk load_gmsk() {
+  Gmsk gmsk;
+  gmsk.profile = read_profile_file(cases_dir + "/profile_gmsk.txt");
+  gmsk.loop = read_loop_file(cases_dir + "/loop_gmsk.txt");
+  return gmsk;
+}
+
+std::string sps_key(uint32_t sps) {
+  if (sps < 0x5000) return "sps4";
+  if (sps < 0x7000) return "sps6";
+  return "sps8";
+}
+
+pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps) {
+  pg::Config config;
+  const std::string s = sps_key(sps);
+  const std::string timing = coherent_build ? "gain_timing_" : "gain_timing_nc_";
+  const uint32_t bm_shift = loop.number(coherent_build ? "bm_shift" : "bm_shift_nc");
+  config.reg[pg::REG_CTRL] = 1 | (profile << 1) | (loop.number("detect_mask") << 4) |
+                             (loop.number("ted_mask") << 8) | (loop.number("ped_mask") << 12) |
+                             (loop.number("fdd_pulse") << 16) | (loop.number("monitor_pulse") << 18) | (1u << 20) |
+                             (bm_shift << 24);
+  config.reg[pg::REG_SYMRATE] = symrate;
+  config.reg[pg::REG_SPS] = sps;
+  config.reg[pg::REG_GAIN_TIMING_ACQ] = loop.number(timing + "bt0.005_" + s);
+  config.reg[pg::REG_GAIN_TIMING_TRK] = loop.number(timing + "bt0.001_" + s);
+  config.reg[pg::REG_GAIN_FREQ_ACQ] = loop.number("gain_freq_bt0.005_" + s);
+  config.reg[pg::REG_GAIN_FREQ_TRK] = loop.number("gain_freq_bt0.001_" + s);
+  config.reg[pg::REG_GAIN_PHASE_ACQ] = loop.number("gain_phase2_bt0.01");
+  config.reg[pg::REG_GAIN_PHASE_TRK] = loop.number("gain_phase2_bt0.01");
+  config.reg[pg::REG_GAIN_PHINT_ACQ] = loop.number("gain_phint2_bt0.01");
+  config.reg[pg::REG_GAIN_PHINT_TRK] = loop.number("gain_phint2_bt0.01");
+  config.reg[pg::REG_LOCK_WINDOW] = loop.number("lock_window");
+  config.reg[pg::REG_FREQ_THRESHOLD] = loop.number("threshold_freq");
+  config.reg[pg::REG_TIMING_THRESHOLD] = loop.number("threshold_timing");
+  config.reg[pg::REG_PHASE_THRESHOLD] = loop.number("threshold_phase");
+  config.reg[pg::REG_FALSE_THRESHOLD] = loop.number("threshold_false");
+  return config;
+}
+
+uint64_t input_rate(const pg::Config &config) { return config.input_rate(); }
+
+std::shared_ptr<ModulatorSource> modulator(Bench &bench, uint32_t sps, double es_n0_db, uint64_t seed) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  pg::CpmSettings settings;
+  settings.sps = uint16_t(sps);
+  settings.timing_offset = unit(bench.random());
+  settings.phase_offset = 6.283185307 * unit(bench.random());
+  settings.freq_offset = 0.006 * (unit(bench.random()) - 0.5);
+  settings.noise = es_n0_db < 90.0;
+  settings.es_n0_db = es_n0_db;
+  settings.seed = seed;
+  if (std::getenv("TB_VERBOSE"))
+    std::printf("  modulator %" PRIu64 ": timing %.3f, phase %.3f, frequency %.5f cycles per symbol\n", seed,
+                settings.timing_offset, settings.phase_offset, settings.freq_offset);
+  return std::make_shared<ModulatorSource>(settings);
+}
+
+void start_channel(Bench &bench, unsigned channel, const pg::Config &config, std::shared_ptr<SampleSource> source) {
+  const CommitResult result = bench.commit(channel, config);
+  if (!result.applied) throw TestFailure("commit of channel " + std::to_string(channel) + " refused, reason " +
+                                         std::to_string(result.reason));
+  bench.set_stream(channel, std::move(source), input_rate(config));
+}
+
+void check_all(Bench &bench, uint64_t drain_cycles) {
+  bench.quiesce(drain_cycles);
+  for (unsigned c = 0; c < kChannels; ++c) bench.final_check(c);
+}
+
+unsigned count_errors(const std::vector<uint8_t> &received, const std::vector<int> &sent, size_t skip, int *lag_out,
+                      size_t *compared) {
+  unsigned best = ~0u;
+  for (int lag = -12; lag <= 12; ++lag) {
+    unsigned errors = 0;
+    size_t count = 0;
+    for (size_t k = skip; k < received.size(); ++k) {
+      const long t = long(k) + lag;
+      if (t < 0 || t >= long(sent.size())) continue;
+      errors += received[k] != sent[size_t(t)];
+      ++count;
+    }
+    if (count && errors < best) {
+      best = errors;
+      *lag_out = lag;
+      *compared = count;
+    }
+  }
+  return best;
+}
+
+std::vector<TestCase> &test_registry() {
+  static std::vector<TestCase> registry;
+  return registry;
+}
+
+}  // namespace tb

@@ -1,0 +1,46 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "top_bench.h"
+
+namespace tb {
+
+extern std::string cases_dir;
+extern const bool coherent_build;
+
+struct Gmsk {
+  pg::Profile profile;
+  LoopSettings loop;
+};
+
+Gmsk load_gmsk();
+std::string sps_key(uint32_t sps);
+pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps);
+uint64_t input_rate(const pg::Config &config);
+std::shared_ptr<ModulatorSource> modulator(Bench &bench, uint32_t sps, double es_n0_db, uint64_t seed);
+void start_channel(Bench &bench, unsigned channel, const pg::Config &config, std::shared_ptr<SampleSource> source);
+void check_all(Bench &bench, uint64_t drain_cycles);
+unsigned count_errors(const std::vector<uint8_t> &received, const std::vector<int> &sent, size_t skip, int *lag_out,
+                      size_t *compared);
+
+// top-level tests register themselves from their own files
+struct TestCase {
+  std::string name;
+  uint64_t budget;
+  std::function<void(Bench &)> body;
+};
+
+std::vector<TestCase> &test_registry();
+
+struct TestRegistration {
+  TestRegistration(const std::string &name, uint64_t budget, std::function<void(Bench &)> body) {
+    test_registry().push_back({name, budget, std::move(body)});
+  }
+};
+
+}  // namespace tb
