@@ -85,6 +85,20 @@ The grant-to-write-back latency stays well under the 160 cycles that the
 loop rule allows, and at full load about 23 jobs are in flight, which the
 48-beat output reserve covers.
 
+Matched-filter bank
+-------------------
+
+The bank has three lanes of 20 complex taps. A lane multiplies 20 complex
+filter-line samples by 20 real taps, which takes 40 real multipliers, so
+the bank has 120 real multipliers, within the 128 that the requirements
+allow. Each job has four passes, one a cycle. In every pass lane 0 forms the
+on-time output of one pulse, and lanes 1 and 2 form the early and late
+outputs of one of the at most three early/late pulses. In the last pass
+lane 1 forms the mid output of the FDD pulse instead. A job therefore gets
+at most 4 on-time, 3 early, 3 late and 1 mid output, which covers every
+configuration that admission accepts. The remaining 8 multipliers would not
+add a whole lane, so they are not built.
+
 Per-channel context
 -------------------
 

@@ -13,7 +13,7 @@ channel) every four cycles.
                                  │
  pg_scheduler ──► pg_front_end (NCO, derotator, cubic Farrow)
                                  │
-                          pg_mf_bank (128 multipliers, 4 pulses x 20 taps)
+                          pg_mf_bank (120 multipliers, 4 pulses x 20 taps)
                            │            │
                         pg_bmu ──► pg_viterbi ──► pg_error_detectors
                                         │              │
@@ -30,7 +30,7 @@ channel) every four cycles.
   and per-channel drop counters.
 - Per-channel 32-bit carrier NCO and derotator, and a cubic Farrow
   interpolator from 4 to 8 input samples per symbol to exactly 4.
-- Matched-filter bank of 128 real multipliers with up to four Laurent pulses
+- Matched-filter bank of 120 real multipliers (three lanes of 20 complex taps, within the 128 allowed) with up to four Laurent pulses
   of 20 taps per channel, loaded as data into four coefficient profiles
   (GMSK, quaternary 2RC h = 1/4, quaternary 3RC h = 1/2 and a spare).
 - Tilted-phase trellis with up to 16 states by 4 branches, modulo path
