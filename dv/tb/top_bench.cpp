@@ -184,6 +184,7 @@ void Bench::tick() {
   }
   if (beat_fire && !in_reset_) {
     ++out_beats_;
+    if (record_beats_) beat_record_.push_back({cycle_, beat_id, beat_data, beat_user});
     on_beat(beat_id, beat_data, beat_user);
     last_progress_ = cycle_;
   }
@@ -385,6 +386,16 @@ void Bench::soft_reset(unsigned c) {
   for (auto &context : channel.contexts) context.ended_by_reset = true;
   channel.counters_known = false;
   if (channel.active.enable()) start_context(c, channel.active, false, false);
+}
+
+// a soft reset issued and polled by the test, whose new context starts at log entry start
+void Bench::restart_context(unsigned c, uint64_t start) {
+  Channel &channel = channels_[c];
+  for (auto &context : channel.contexts) context.ended_by_reset = true;
+  channel.counters_known = false;
+  if (!channel.active.enable()) return;
+  start_context(c, channel.active, false, false);
+  channel.contexts.back().start = start;
 }
 
 void Bench::clear_counters(unsigned c) {

@@ -112,6 +112,13 @@ struct Channel {
   uint64_t wrong_words = 0;
 };
 
+struct OutputBeat {
+  uint64_t cycle = 0;
+  unsigned id = 0;
+  uint32_t data = 0;
+  uint64_t user = 0;
+};
+
 struct LoopSettings {
   std::map<std::string, std::string> values;
   bool has(const std::string &key) const { return values.count(key) != 0; }
@@ -150,6 +157,7 @@ class Bench {
   CommitResult commit(unsigned channel, const pg::Config &config);
   void soft_reset(unsigned channel);
   void clear_counters(unsigned channel);
+  void restart_context(unsigned channel, uint64_t start);
 
   void set_stream(unsigned channel, std::shared_ptr<SampleSource> source, uint64_t rate_ksps);
   void set_flood(unsigned channel, bool flood) { streams_[channel].flood = flood; }
@@ -175,6 +183,8 @@ class Bench {
   void note(const std::string &message);
 
   uint64_t out_beats() const { return out_beats_; }
+  void record_beats(bool on) { record_beats_ = on; }
+  const std::vector<OutputBeat> &beat_record() const { return beat_record_; }
   uint64_t stall_cycles() const { return stall_cycles_; }
 
   // reset observation, cycles after rst_n rose
@@ -219,6 +229,8 @@ class Bench {
   uint64_t held_user_ = 0;
   uint64_t out_beats_ = 0;
   uint64_t stall_cycles_ = 0;
+  bool record_beats_ = false;
+  std::vector<OutputBeat> beat_record_;
 
   bool apb_done_ = false;
   uint32_t apb_rdata_ = 0;
