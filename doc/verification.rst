@@ -55,12 +55,66 @@ top level                        tracking BER, rates from 50 ksym/s to          
                                  backpressure, reconfiguration, refused
                                  commit, flood, twelve-channel full load, both
                                  builds
+quaternary modes                 2RC h = 1/4 and 3RC h = 1/2 with every pulse,   ``test-top``
+                                 three early/late pulses and the profile's
+                                 states, twelve channels at 10 Msym/s, BER at
+                                 Es/N0 10 and 12 dB against the
+                                 double-precision model, both builds
+false lock on the RTL            the twenty 3RC runs of ``target-false-lock``    ``target-false-lock-rtl``
+                                 with the loop file's monitor settings, ten
+                                 channels per simulation, both builds
 planted faults                   thirty one-line faults                           ``mutants``
 ===============================  ==============================================  ===================
 
 Checks that fail and are known issues are listed in ``dv/known_issues.txt``.
 They still run and print their failure, and they are counted separately so
 that the per-landing run passes.
+
+Quaternary modes
+----------------
+
+``ber_2rc_h14`` and ``ber_3rc_h12`` run twelve channels at 10 Msym/s and
+four samples per symbol, six at Es/N0 10 dB and six at 12 dB, with timing
+offsets within 0.2 symbol, phase offsets within 0.3 rad and no carrier
+offset. Every pulse of the profile is used for detection and for the PED,
+its three lowest pulses for the TED, and the trellis has the states of the
+profile header. The timing and phase loops run at their tracking gains in
+every lock state, the phase loop is of first order, the frequency loop is
+off, and the monitor takes its settings from the loop file. After the run,
+the double-precision model is fed the samples that each channel accepted,
+and both are scored against the transmitted symbols from symbol 3,000 on, at
+the lag with the fewest errors.
+
+Over the channels of one Es/N0 point, the RTL may make at most 1.3 times the
+bit errors of the double-precision model plus 10. A channel whose bit error
+rate is above 5 % in either model is taken to have hung at a false timing
+or phase point. It is printed and left out of the sums, and at least half of
+the channels of each point must remain. The bound checks the fixed-point
+datapath against the reference and is not a performance target.
+
+False lock on the RTL
+---------------------
+
+``target-false-lock-rtl`` sends the twenty runs of ``target-false-lock``
+through ``pg_cpm_demod``, ten channels at 10 Msym/s in each of two
+simulations, in both builds. The runs use the noise seeds 9100 to 9119 and
+the offsets drawn from generator seed 2026, as in the bit-true target. Every
+monitor setting comes from the 3RC loop file, with the ``_nc`` variant of a
+key in the noncoherent build where the file has one, and a monitor key that
+the test cannot map fails it. The lock state is read from ``STATUS`` and
+``LOCK_COUNT`` every 1,000 cycles (about 17 symbols), so the time to lock is
+rounded up by at most that much.
+
+A run locks correctly under the rule of the bit-true target. Its last stretch
+in tracking starts by symbol 30,000 and lasts to symbol 36,000, and its bit
+error rate from the start of that stretch is below 1e-2 over at least 2,000
+bits. At least 19 of the 20 coherent runs must lock correctly. The
+noncoherent figure is reported only.
+
+The seeds 9100 to 9119 are used for measurement only. The monitor settings
+of the present loop files are computed from the detector slopes and were not
+tuned on any run. The fixed monitor setting of ``target-false-lock`` was
+chosen on 160 separate tuning runs, whose seeds are not recorded in the tree.
 
 Planted faults
 --------------
