@@ -55,6 +55,29 @@ top level                        tracking BER, rates from 50 ksym/s to          
                                  backpressure, reconfiguration, refused
                                  commit, flood, twelve-channel full load, both
                                  builds
+solo-run comparison              the input accepted for each neighbour replayed  ``test-top``
+                                 into a second instance with only that channel
+                                 enabled, output compared beat for beat (TDATA,
+                                 TID, TUSER), both builds
+isolation at full load           twelve channels at 10 Msym/s, one changed to    ``test-top``
+                                 quaternary 3RC, flooded or fed noise, the
+                                 others identical to their solo runs and within
+                                 the lag allowance, both builds
+mode change mid-stream           GMSK, 3RC, 2RC and GMSK on one channel beside   ``test-top``
+                                 eleven at 10 Msym/s, bit-exact, BER after lock
+                                 below 2e-3 at Es/N0 20 dB and 1e-3 cycles per
+                                 symbol of carrier offset, both builds
+slow channel                     50 ksym/s beside eleven at 10 Msym/s,           ``test-top``
+                                 bit-exact, every grant within the service
+                                 bound, both builds
+soft reset at full load          five resets of one channel among twelve at      ``test-top``
+                                 10 Msym/s, APB access and input beat at the
+                                 reset end, neighbours identical to their solo
+                                 runs, both builds
+timing slips                     sample-rate offsets of +1500 and -1500 ppm and  ``test-top``
+                                 a step of -0.3 symbol, SLIP_COUNT equal to the
+                                 model, BER below 1e-3 after lock and after
+                                 every slip, both builds
 quaternary modes                 2RC h = 1/4 and 3RC h = 1/2 with every pulse,   ``test-top``
                                  three early/late pulses and the profile's
                                  states, twelve channels at 10 Msym/s, BER at
@@ -69,6 +92,54 @@ planted faults                   thirty one-line faults                         
 Checks that fail and are known issues are listed in ``dv/known_issues.txt``.
 They still run and print their failure, and they are counted separately so
 that the per-landing run passes.
+
+Isolation and throughput
+------------------------
+
+Isolation is checked against solo runs. After a shared run, the input that
+the port accepted for each neighbour is replayed at the channel's own rate
+into a second instance of the block, in which only that channel is enabled
+with the same profiles and configuration. The two output streams must be
+identical beat for beat in TDATA, TID and TUSER.
+
+A channel's lag is counted in decisions against its input. The bit-true
+model, fed every sample that the port has accepted for the channel and held
+to the 13-sample rule of the scheduler, gives the number of jobs ``J`` that
+the input allows, and so ``J - 36`` decisions. The lag is that number minus
+the decisions received in output beats, sampled every 10,000 cycles while
+traffic runs. The allowance has the following parts.
+
+================================  ==========================
+part                              allowance
+================================  ==========================
+staging word (up to 7 samples)    2 jobs
+scheduler bound                   3 jobs
+jobs in flight                    3 jobs
+partial output word               ``32 / bps - 1`` decisions
+one beat in the output queue      ``32 / bps`` decisions
+================================  ==========================
+
+A job reads at least four input samples, apart from the small corrections
+of a tracking loop, so 7 staged samples hold back 2 jobs. A channel that
+keeps up with its input has saturated credit (``Wc`` is 0), ``Ws`` of at
+most 8 slots and ``Wf`` of at most 23 slots (92 cycles from grant to
+write-back), so it is granted within 38 slots (152 cycles), in which a
+10 Msym/s channel at 4 samples per symbol receives input for at most 3 more
+jobs. A channel has at most 3 jobs in flight. The lag may therefore reach 71
+decisions in GMSK and 39 in the quaternary modes, plus one decision per
+10,000 allowed. ``JOB_COUNT``, which counts jobs at issue, may trail ``J`` by
+the first two parts, 5 jobs plus one per 10,000.
+
+The service wait of a 50 ksym/s channel is measured at the ports.
+``JOB_COUNT`` is read back to back, one read every 3 cycles, so a grant is
+seen within 3 cycles plus the update delay of the register. A job counts as
+backlogged from the later of the previous grant and the arrival of the 20th
+unread sample, because at most 7 samples can wait in the staging word.
+``Wc`` comes from a lower bound of the credit that starts at zero at the
+commit, ``Ws`` from the previous grant and ``Wf`` from the grants and the
+grant-to-write-back latency. Every grant must follow within
+``max(Wc, Ws, Wf) + 15`` slots. Jobs granted before their 20th sample
+arrived are counted but not measured.
 
 Quaternary modes
 ----------------

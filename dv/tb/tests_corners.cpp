@@ -169,10 +169,7 @@ void compare_with_solo(Bench &bench, const std::vector<unsigned> &channels, cons
   }
 }
 
-// Lag behind the input, in symbols. The input allows J jobs (the model's count under the 13-sample
-// rule), so J - 36 decisions. Up to 7 samples in the staging word hold back 2 jobs, the scheduler
-// bound holds back 3 more, 3 jobs may be in flight, and one partial and one queued output word hold
-// back 2 * 32 / bps - 1 decisions.
+// lag allowances in jobs
 constexpr int64_t kStagingJobs = 2;
 constexpr int64_t kWaitJobs = 3;
 constexpr int64_t kFlightJobs = 3;
@@ -353,8 +350,8 @@ void test_mode_change(Bench &bench) {
       bench.set_stream(changed, sources.back(), input_rate(config));
     }
 
-    // five monitor windows per mode, with the first job seen in tracking
-    const uint64_t symbols = 5 * uint64_t(modes[m].loop.number("lock_window"));
+    // six monitor windows per mode, with the first job seen in tracking
+    const uint64_t symbols = 6 * uint64_t(modes[m].loop.number("lock_window"));
     const uint64_t end = bench.cycle() + symbols * kCyclesPerSymbol;
     while (bench.cycle() < end) {
       bench.run(3000);
@@ -394,7 +391,7 @@ void test_mode_change(Bench &bench) {
   compare_with_solo(bench, neighbours, std::vector<pg::Config>(neighbours.size(), neighbour), {0, 1, 2});
 }
 
-// grant-to-write-back latency of the build, from the latency table
+// grant-to-write-back latency of the build
 uint64_t write_back_latency() { return coherent_build ? 86 : 92; }
 
 struct Poll {
@@ -403,12 +400,7 @@ struct Poll {
   uint64_t sent;
 };
 
-// A 50 ksym/s channel beside eleven at 10 Msym/s. Its input comes in bursts, and JOB_COUNT is
-// polled back to back (one read every 3 cycles), so each grant is seen within 3 cycles plus the
-// register's own delay. A job counts as backlogged from the later of the previous grant and the
-// arrival of the 20th unread sample, after which at least 13 samples must be in the macro whatever
-// the staging word holds. The scheduler bound is evaluated at that point, with Wc from a lower bound
-// of the credit that assumes zero at the commit.
+// a 50 ksym/s channel beside eleven at 10 Msym/s, fed in bursts, with JOB_COUNT polled back to back
 void test_slow_channel(Bench &bench) {
   const Mode gmsk = load_mode("gmsk", 0);
   bench.load_profile(gmsk.profile, gmsk.coefficients);
@@ -481,7 +473,7 @@ void test_slow_channel(Bench &bench) {
   const int64_t one = int64_t(1) << 24, ceiling = int64_t(4) << 24;
   const int64_t latency = int64_t(write_back_latency());
   int64_t credit = 0, credit_cycle = int64_t(enabled);
-  int64_t worst = -1, worst_bound = 0, worst_margin = INT64_MIN;
+  int64_t worst = -1, worst_bound = 0, worst_margin = INT64_MIN, worst_funded = -1, worst_funded_bound = 0;
   unsigned measured = 0, early = 0;
   for (uint32_t k = 0; k < model.jobs() && k < total_jobs; ++k) {
     if (grant[k] < 0) break;
@@ -513,6 +505,10 @@ void test_slow_channel(Bench &bench) {
         worst = wait;
         worst_bound = bound;
       }
+      if (wait_credit == 0 && wait > worst_funded) {
+        worst_funded = wait;
+        worst_funded_bound = bound;
+      }
       if (wait > bound) {
         std::snprintf(text, sizeof text,
                       "slow channel job %u: granted %" PRId64 " cycles after it was backlogged, bound %" PRId64
@@ -532,6 +528,9 @@ void test_slow_channel(Bench &bench) {
                 " cycles against a bound of %" PRId64 ", smallest slack %" PRId64 " cycles",
                 measured, early, worst, worst_bound, -worst_margin);
   bench.note(text);
+  std::snprintf(text, sizeof text, "longest wait with credit at hand: %" PRId64 " cycles against a bound of %" PRId64,
+                worst_funded, worst_funded_bound);
+  bench.note(text);
   if (measured < 40) bench.error("too few slow-channel jobs measured");
 }
 
@@ -549,6 +548,8 @@ void test_reset_neighbours(Bench &bench) {
   char text[240];
   unsigned hits = 0;
   const unsigned resets = 5;
+  std::vector<std::pair<uint64_t, uint64_t>> starts;
+  std::vector<std::string> traces;
   for (unsigned round = 0; round < resets; ++round) {
     std::uniform_int_distribution<uint64_t> wait(20000, 35000);
     bench.run(wait(bench.random()));
@@ -559,6 +560,7 @@ void test_reset_neighbours(Bench &bench) {
     const uint32_t drops_before = bench.apb_read(base + kRegDropCount);
     bench.apb_write(base + kRegCmd, 2);
     const uint64_t first = bench.sent(target);
+    const uint64_t command_cycle = bench.cycle();
     bench.resume(target);
     bench.set_flood(target, true);
     std::vector<Poll> polls;
@@ -574,6 +576,11 @@ void test_reset_neighbours(Bench &bench) {
     bench.set_flood(target, false);
     const uint32_t drops = bench.apb_read(base + kRegDropCount) - drops_before;
     const uint64_t start = first + drops;
+    starts.push_back({first, start});
+    std::string trace = "CMD written by cycle " + std::to_string(command_cycle) + ", STATUS reads (cycle:status:samples since)";
+    for (const Poll &poll : polls)
+      trace += " " + std::to_string(poll.cycle) + ":" + std::to_string(poll.jobs) + ":" + std::to_string(poll.sent - first);
+    traces.push_back(trace);
     bench.restart_context(target, start);
     bench.clear_counters(target);
     if (shadow != config.reg[pg::REG_FREQ_INIT]) bench.error("shadow write right after the reset was lost");
@@ -596,6 +603,38 @@ void test_reset_neighbours(Bench &bench) {
   bench.run(30000);
   check_all(bench, 300000);
   if (bench.apb_read(base + kRegEvent) & 0x40) bench.apb_write(base + kRegEvent, 0x40);
+
+  // where a context after a reset differs from the model, find the input start that explains it
+  const std::vector<std::vector<uint8_t>> contexts = contexts_of(beats_of(bench.beat_record(), target), {1});
+  const std::vector<pg::Cplx> &log = bench.channel(target).log;
+  for (size_t round = 0; round < starts.size() && round + 1 < contexts.size(); ++round) {
+    const std::vector<uint8_t> &seen = contexts[round + 1];
+    std::string matches;
+    bool expected_matches = false;
+    for (int64_t shift = -8; shift <= 8; ++shift) {
+      const int64_t from = int64_t(starts[round].second) + shift;
+      if (from < 0) continue;
+      pg::ChannelModel model(coherent_build, config, bench.profile(gmsk.profile));
+      size_t fed = size_t(from);
+      while (model.decisions().size() < seen.size() && fed < log.size()) {
+        model.push(int16_t(log[fed].i), int16_t(log[fed].q));
+        ++fed;
+        while (model.step()) {
+        }
+      }
+      if (model.decisions().size() < seen.size()) continue;
+      if (!std::equal(seen.begin(), seen.end(), model.decisions().begin())) continue;
+      matches += " " + std::to_string(shift);
+      expected_matches |= shift == 0;
+    }
+    if (!expected_matches) {
+      std::snprintf(text, sizeof text,
+                    "reset %zu: %zu decisions after the reset match the model only for input starts shifted by [%s ] samples",
+                    round, seen.size(), matches.c_str());
+      bench.error(text);
+      bench.note(traces[round]);
+    }
+  }
 
   const std::vector<unsigned> neighbours = except(12, target);
   compare_with_solo(bench, neighbours, std::vector<pg::Config>(neighbours.size(), config), {0});
