@@ -320,7 +320,7 @@ void test_ber(Bench &bench, const Mode &mode, uint64_t seed_base) {
   }
 }
 
-// false lock on quaternary 3RC: ten of the twenty runs of the bit-true target per simulation
+// false lock on quaternary 3RC, ten of the twenty runs of the bit-true target in each simulation
 const unsigned kRuns = 20;
 const unsigned kRunsPerSimulation = 10;
 const double kFalseLockEsN0 = 12.0;
