@@ -67,6 +67,8 @@ module tb_gate;
   reg [31:0] apb_data_seen = 32'd0;
   reg apb_error_seen = 1'b0;
   integer beats_seen = 0;
+  integer last_beat = -1;
+  integer last_sample = -1;
   integer tready_rise = -1;
 
   // unknown control outputs
@@ -116,6 +118,7 @@ module tb_gate;
     apb_error_seen = apb_pslverr;
     if (released_at >= 0 && m_axis_tvalid === 1'b1 && m_axis_tready) begin
       beats_seen = beats_seen + 1;
+      last_beat = cycle - released_at;
       if (seen_file != 0) $fdisplay(seen_file, "%h %h %h", m_axis_tid, m_axis_tdata, m_axis_tuser);
     end
   end
@@ -135,6 +138,7 @@ module tb_gate;
       @(posedge clk);
       cycle = cycle + 1;
       #0.2;
+      if (cycle % 2000 == 0) $display("tb_gate: cycle %0d", cycle);
       if (cycle > max_cycles) begin
         error("cycle limit reached");
         finish();
@@ -200,6 +204,7 @@ module tb_gate;
         tick();
       end
       if (!sample_fire) error("input beat never accepted");
+      last_sample = cycle - released_at;
       s_axis_tvalid = 1'b0;
     end
   endtask
@@ -328,7 +333,8 @@ module tb_gate;
             repeat (limit) tick();
           end
           "e": begin
-            $display("tb_gate: %0d stimulus lines replayed", lines);
+            $display("tb_gate: %0d stimulus lines replayed, last input beat at cycle %0d, last output beat at cycle %0d",
+                     lines, last_sample, last_beat);
             finish();
           end
           default: begin
