@@ -353,7 +353,16 @@ void test_mode_change(Bench &bench) {
     // six monitor windows per mode, with the first job seen in tracking
     const uint64_t symbols = 6 * uint64_t(modes[m].loop.number("lock_window"));
     const uint64_t end = bench.cycle() + symbols * kCyclesPerSymbol;
+
+    // the neighbours stop one window into the last mode, which shortens their solo runs
+    const uint64_t neighbours_stop = m + 1 == modes.size() ? bench.cycle() + symbols / 6 * kCyclesPerSymbol : end;
+    bool stopped = false;
     while (bench.cycle() < end) {
+      if (!stopped && bench.cycle() >= neighbours_stop) {
+        for (unsigned c : except(12, changed)) bench.pause(c);
+        lag.channels = {changed};
+        stopped = true;
+      }
       bench.run(3000);
       const uint32_t status = bench.apb_read(channel_base(changed) + kRegStatus);
       if (lock_job[m] < 0 && ((status >> 4) & 3) == 2)
@@ -362,6 +371,7 @@ void test_mode_change(Bench &bench) {
     }
   }
   check_all(bench, 300000);
+  lag.channels = except(12, 12);
   lag.report(bench);
 
   const std::vector<std::vector<uint8_t>> decided = contexts_of(beats_of(bench.beat_record(), changed), bps);
