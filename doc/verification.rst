@@ -138,8 +138,9 @@ unread sample, because at most 7 samples can wait in the staging word.
 ``Wc`` comes from a lower bound of the credit that starts at zero at the
 commit, ``Ws`` from the previous grant and ``Wf`` from the grants and the
 grant-to-write-back latency. Every grant must follow within
-``max(Wc, Ws, Wf) + 15`` slots. Jobs granted before their 20th sample
-arrived are counted but not measured.
+``max(Wc, Ws, Wf) + 15`` slots. The arrival is known to within one read,
+and the time a word spends in the ingress write queue counts as waiting.
+Jobs granted before their 20th sample arrived are counted but not measured.
 
 Quaternary modes
 ----------------
