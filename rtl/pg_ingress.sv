@@ -63,12 +63,15 @@ module pg_ingress
   logic staging_queue_push;
   logic [WORD_W-1:0] staging_queue_data;
 
+  // a beat that meets the flush of its channel is dropped and counted, because the flush
+  // clears the staging slot and level it would be stored in
   assign beat_accept_s1 = beat_valid_s1 && regs_ingress_accept[beat_channel_s1] &&
+      !regs_ingress_flush[beat_channel_s1] &&
       (channel_held_level[beat_channel_s1] < level_t'(FIFO_SAMPLES));
   assign beat_drop_s1 = beat_valid_s1 && !beat_accept_s1;
   assign beat_word_complete_s1 = beat_accept_s1 &&
       (channel_stage_fill[beat_channel_s1] == OFFSET_W'(WORD_SAMPLES - 1));
-  assign staging_queue_push = beat_word_complete_s1 && !regs_ingress_flush[beat_channel_s1];
+  assign staging_queue_push = beat_word_complete_s1;
   assign staging_queue_data = {beat_sample_s1, channel_stage_samples[beat_channel_s1]};
 
   always_ff @(posedge clk or negedge rst_n) begin

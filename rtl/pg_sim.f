@@ -10,5 +10,6 @@ dv/checkers/pg_ingress_checker.sv
 dv/checkers/pg_loop_filters_checker.sv
 dv/checkers/pg_mf_bank_checker.sv
 dv/checkers/pg_scheduler_checker.sv
+dv/checkers/pg_softreset_checker.sv
 dv/checkers/pg_viterbi_checker.sv
 dv/checkers/pg_cover_points.sv

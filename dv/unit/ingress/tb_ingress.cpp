@@ -4,6 +4,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "Vtb_ingress.h"
 #include "verilated.h"
@@ -215,6 +216,7 @@ class Bench {
     if (beat_previous_) {
       const int channel = beat_channel_;
       const bool accepted = ((stimulus.accept >> channel) & 1U) &&
+                            !((stimulus.flush >> channel) & 1U) &&
                             static_cast<int>(held[channel].size()) < kPartition;
       if (accepted) {
         held[channel].push_back(beat_data_);
@@ -462,6 +464,62 @@ bool test_flush(std::mt19937& random) {
   return ok;
 }
 
+// A soft reset closes the channel's accept until the flush cycle, in which STATUS first reads
+// reset done. The beat transferred just before that cycle meets the flush and is dropped, the
+// beat transferred in it is the first sample of the new partition.
+bool test_flush_boundary(std::mt19937& random) {
+  VerilatedContext context;
+  context.randReset(2);
+  Bench bench(&context);
+  reset(bench);
+  constexpr int kChannel = 9;
+  constexpr int kOld = 15;
+  constexpr int kPending = 3;
+  constexpr int kNew = 21;
+  const uint32_t closed = 0xffffU & ~(1U << kChannel);
+
+  Stimulus beat;
+  beat.valid = true;
+  beat.channel = kChannel;
+  for (int sample = 0; sample < kOld; ++sample) {
+    beat.data = next_sample(random);
+    bench.step(beat);
+  }
+
+  // beats while the reset is pending, the last one in the cycle before the flush
+  for (int sample = 0; sample < kPending; ++sample) {
+    beat.data = next_sample(random);
+    beat.accept = sample == 0 ? 0xffffU : closed;
+    bench.step(beat);
+  }
+
+  std::vector<uint32_t> fresh;
+  for (int sample = 0; sample < kNew; ++sample) {
+    beat.data = next_sample(random);
+    beat.accept = 0xffffU;
+    beat.flush = sample == 0 ? 1U << kChannel : 0U;
+    fresh.push_back(beat.data);
+    bench.step(beat);
+  }
+  bench.idle(40);
+
+  bool ok = bench.drops[kChannel] == kPending && bench.regs_level(kChannel) == kNew &&
+            bench.held[kChannel].size() == static_cast<size_t>(kNew) &&
+            bench.held[kChannel].front() == fresh.front();
+  Stimulus read;
+  read.read = true;
+  read.read_channel = kChannel;
+  read.read_count = kMaxCount;
+  bench.step(read);
+  bench.idle(10);
+  bench.check_drained();
+  ok = ok && bench.failures == 0 && bench.regs_level(kChannel) == kNew - kMaxCount;
+  report("flush_boundary", ok,
+         std::to_string(bench.drops[kChannel]) + " dropped, level " +
+             std::to_string(bench.regs_level(kChannel)) + " after one read");
+  return ok;
+}
+
 void random_traffic(Bench& bench, std::mt19937& random, int cycles, bool with_reset,
                     uint64_t& reads, uint64_t& flushes, bool& reset_beat_ok) {
   uint32_t accept = 0xffff;
@@ -566,6 +624,7 @@ int main(int argc, char** argv) {
   test_aligned_burst(random);
   test_overflow(random);
   test_flush(random);
+  test_flush_boundary(random);
   test_random(random);
   test_reset(random);
   std::printf("%d passed, %d failed\n", passed, failed);
