@@ -906,6 +906,80 @@ void test_reset_collision(Bench& b) {
   result("commit and soft reset collision");
 }
 
+// The first STATUS read to return reset done is one whose access cycle is the cycle of the ingress
+// flush. The ingress is closed from the cycle after the CMD write up to that cycle, and open after it.
+void test_reset_boundary(Bench& b) {
+  b.power_on();
+  const int c = 6;
+  const uint32_t base = PG_CHANNEL_ADDR(c);
+  set_valid_config(b, c, 5000, 0x4000, 0);
+  b.admit(c);
+  b.commit_and_wait(c);
+  b.run(20);
+
+  int64_t flush_cycle = -1;
+  std::vector<std::pair<int64_t, bool>> accept_trace;
+  auto step = [&]() {
+    b.drive();
+    b.top().eval();
+    if (((b.top().regs_ingress_flush >> c) & 1u) && flush_cycle < 0) flush_cycle = b.cycle;
+    accept_trace.push_back({b.cycle, ((b.top().regs_ingress_accept >> c) & 1u) != 0});
+    b.tick();
+  };
+  // returns the access cycle, in which the register is sampled, and the read data
+  auto access = [&](bool write, uint32_t address, uint32_t data) {
+    b.top().apb_psel = 1;
+    b.top().apb_penable = 0;
+    b.top().apb_pwrite = write ? 1 : 0;
+    b.top().apb_paddr = address;
+    b.top().apb_pwdata = data;
+    step();
+    b.top().apb_penable = 1;
+    const int64_t sampled = b.cycle;
+    step();
+    b.drive();
+    b.top().eval();
+    expect(b.top().apb_pready == 1, "one wait state");
+    const uint32_t read_data = b.top().apb_prdata;
+    step();
+    b.top().apb_psel = 0;
+    b.top().apb_penable = 0;
+    return std::make_pair(sampled, read_data);
+  };
+
+  int done_reads = 0;
+  for (int delay = 0; delay < 12; ++delay) {
+    flush_cycle = -1;
+    accept_trace.clear();
+    const int64_t command = access(true, base + PG_CH_CMD, PG_CMD_RESET).first;
+    for (int i = 0; i < delay; ++i) step();
+    const std::pair<int64_t, uint32_t> poll = access(false, base + PG_CH_STATUS, 0);
+    for (int guard = 0; guard < 50 && flush_cycle < 0; ++guard) step();
+    step();
+    step();
+    expect(flush_cycle > command, "ingress flush after the reset");
+
+    const std::string label = "delay " + std::to_string(delay);
+    const bool done = (poll.second & PG_STATUS_RESET_DONE_MASK) != 0;
+    const bool pending = (poll.second & PG_STATUS_RESET_PENDING_MASK) != 0;
+    expect(done == (poll.first >= flush_cycle), label + ": reset done against the flush cycle");
+    expect(pending == !done, label + ": reset pending");
+    done_reads += done ? 1 : 0;
+    for (const auto& entry : accept_trace) {
+      if (entry.first > command && entry.first < flush_cycle) {
+        expect(!entry.second, label + ": ingress closed before the flush");
+      }
+      if (entry.first > flush_cycle) expect(entry.second, label + ": ingress open after the flush");
+    }
+  }
+  expect(done_reads > 0 && done_reads < 12, "reads on both sides of the boundary");
+
+  b.model[c].reset_done = true;
+  b.model[c].event |= PG_EVENT_RESET_DONE;
+  b.check_channel(c);
+  result("soft reset boundary");
+}
+
 void test_counters_events(Bench& b) {
   b.power_on();
   const int c = 11;
@@ -1023,6 +1097,7 @@ int main(int argc, char** argv) {
   test_commit_under_traffic(bench);
   test_refusals(bench);
   test_reset_collision(bench);
+  test_reset_boundary(bench);
   test_counters_events(bench);
   test_first_cycle_after_reset(bench);
   std::printf("%d passed, %d failed\n", passed, failed);
