@@ -82,6 +82,15 @@ cleared and ``STATUS.reset_done`` is set. The channel's active configuration
 is unchanged and, if enabled, it starts a new context. Counters are cleared
 only by ``CMD.clear_counters``. Other channels are not affected.
 
+An APB access samples its register in the cycle in which PENABLE rises. A
+sample beat of the resetting channel that transfers in or after the cycle in
+which the ``CMD`` write is sampled, and before the first cycle in which a
+``STATUS`` read returns ``reset_done`` set, is dropped and counted in
+``DROP_COUNT``. A beat that transfers in that cycle or later is stored as the
+first sample of the new context when the channel is enabled. Samples held in
+the partition, a staging word or the write queue when the reset starts are
+discarded and not counted.
+
 Register map
 ------------
 
@@ -267,6 +276,11 @@ shadow write while a commit is pending  the write is included if it is
 sample for a partition being read       the read sees only samples written
                                         before its job was issued; the new
                                         sample is stored
+sample beat of a channel while its      dropped and counted if it transfers
+soft reset is pending                   before the first cycle in which
+                                        ``STATUS`` reads ``reset_done`` set,
+                                        stored in the new context from that
+                                        cycle on
 profile write while a channel uses it   PSLVERR, no change
 two channels' commits at once           applied one at a time in channel
                                         order; each sees the totals left by
