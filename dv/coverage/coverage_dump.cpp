@@ -13,3 +13,11 @@ extern "C" void pg_coverage_write() {
   name += "." + std::to_string(getpid()) + "." + std::to_string(count++) + ".dat";
   Verilated::threadContextp()->coveragep()->write(name);
 }
+
+// one file per process, overwritten by each snapshot
+extern "C" void pg_coverage_write_snapshot() {
+  const char *base = std::getenv("PG_COVERAGE_FILE");
+  std::string name = base ? base : "coverage";
+  name += "." + std::to_string(getpid()) + ".snapshot.dat";
+  Verilated::threadContextp()->coveragep()->write(name);
+}

@@ -86,6 +86,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--rtl", default="rtl/*.sv")
+    parser.add_argument("--run", action="append", default=[])
     args = parser.parse_args()
 
     try:
@@ -96,6 +97,19 @@ def main():
     except (OSError, ReportError) as problem:
         print(f"coverage: {problem}")
         return 1
+
+    # merged runs
+    groups = {}
+    for run in args.run:
+        kind, _, name = run.partition(":")
+        key = f"top level, {name.partition(':')[0]} build" if kind == "top" else "unit benches"
+        groups.setdefault(key, []).append(name.partition(":")[2] if kind == "top" else f"unit-{name}")
+    print("merged coverage data")
+    for key, names in groups.items():
+        print(f"  {key} ({len(names)}): {' '.join(names)}")
+    if "unit benches" in groups:
+        print("  unit-apb-regs never calls final(), so its database is the last snapshot, taken every 1,024 cycles")
+    print()
 
     # per-file counts
     rows = []
