@@ -104,19 +104,19 @@ cycle after PENABLE rises (one wait state).
 Global registers
 ~~~~~~~~~~~~~~~~
 
-========  ================  ======  ========  =================================
-offset    name              access  reset     description
-========  ================  ======  ========  =================================
+========  ================  ======  ==========  ===============================
+offset    name              access  reset       description
+========  ================  ======  ==========  ===============================
 0x000     ``ID``            RO      0x50474350  block identifier
-0x004     ``BUILD``         RO      see text  bit 0 coherent, bits 15:8 number
-                                              of channels
-0x010     ``IRQ_ENABLE``    RW      0         per-cause interrupt enables,
-                                              bits as ``EVENT``
-0x014     ``IRQ_CHANNELS``  RO      0         bit ``c`` set when channel
-                                              ``c`` has an enabled event
-0x018     ``LOAD_SYMBOL``   RO      0         admitted symbol rate, ksym/s
-0x01C     ``LOAD_INPUT``    RO      0         admitted input rate, kS/s
-========  ================  ======  ========  =================================
+0x004     ``BUILD``         RO      see text    bit 0 coherent, bits 15:8 number
+                                                of channels
+0x010     ``IRQ_ENABLE``    RW      0           per-cause interrupt enables,
+                                                bits as ``EVENT``
+0x014     ``IRQ_CHANNELS``  RO      0           bit ``c`` set when channel
+                                                ``c`` has an enabled event
+0x018     ``LOAD_SYMBOL``   RO      0           admitted symbol rate, ksym/s
+0x01C     ``LOAD_INPUT``    RO      0           admitted input rate, kS/s
+========  ================  ======  ==========  ===============================
 
 ``BUILD`` reads ``0x00001001`` in the coherent build and ``0x00001000`` in
 the noncoherent build. ``irq`` is high while any bit of ``IRQ_CHANNELS`` is

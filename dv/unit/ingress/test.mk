@@ -2,7 +2,7 @@ INGRESS_BUILD := build/infra/unit-ingress
 INGRESS_RAM_BUILD := build/infra/unit-ingress-ram
 INGRESS_SOURCES := rtl/pg_pkg.sv rtl/macros/fakeram7_256x256.sv rtl/pg_ram_1rw.sv \
 	rtl/pg_reset_sync.sv rtl/pg_ingress_write_queue.sv rtl/pg_sample_fifo.sv rtl/pg_ingress.sv \
-	dv/checkers/pg_ingress_checker.sv dv/unit/ingress/tb_ingress.sv
+	dv/checkers/pg_ingress_checker.sv dv/checkers/pg_softreset_checker.sv dv/unit/ingress/tb_ingress.sv
 INGRESS_RAM_SOURCES := rtl/macros/fakeram7_256x256.sv rtl/macros/fakeregfile_64x64.sv \
 	rtl/pg_ram_1rw.sv rtl/pg_ram_1r1w.sv dv/unit/ingress/tb_ram_case.sv \
 	dv/unit/ingress/tb_ram_wrappers.sv
