@@ -6,29 +6,37 @@ module pg_viterbi_checker
     parameter int unsigned ROW_ADDR_W = 6,
     parameter int unsigned JOB_SLOTS = 4
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  bmu_vit_valid,
-    input logic       [           1:0]           bmu_vit_cycle,
-    input job_t                                  bmu_vit_job,
-    input logic                                  context_read_enable,
-    input logic       [ROW_ADDR_W-1:0]           context_read_address,
-    input logic                                  context_write_enable,
-    input logic       [ROW_ADDR_W-1:0]           context_write_address,
-    input logic                                  acs_valid,
-    input logic       [           1:0]           acs_cycle,
-    input logic       [     STATE_W:0]           acs_num_states,
-    input logic                                  acs_write,
-    input logic       [      ENDS-1:0][PM_W-1:0] acs_metric,
-    input logic                                  vit_det_valid,
-    input job_t                                  vit_det_job,
-    input depth_one_t                            vit_det_branch,
-    input logic                                  vit_egress_valid,
-    input decision_t                             vit_egress_decision
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                bmu_vit_valid,
+    input logic       [           1:0]                         bmu_vit_cycle,
+    input job_t                                                bmu_vit_job,
+    input logic                                                context_read_enable,
+    input logic       [ROW_ADDR_W-1:0]                         context_read_address,
+    input logic                                                context_write_enable,
+    input logic       [ROW_ADDR_W-1:0]                         context_write_address,
+    input logic                                                acs_valid,
+    input logic       [           1:0]                         acs_cycle,
+    input logic       [     STATE_W:0]                         acs_num_states,
+    input logic                                                acs_write,
+    input logic       [      ENDS-1:0][    PM_W-1:0]           acs_metric,
+    input logic       [      ENDS-1:0][BRANCH_W-1:0]           acs_winner,
+    input logic                                                candidate_valid,
+    input logic       [      ENDS-1:0][BRANCHES-1:0][PM_W-1:0] candidate,
+    input logic       [  BRANCHES-1:0]                         candidate_branch_enable,
+    input logic       [      ENDS-1:0]                         candidate_end_enable,
+    input logic                                                vit_det_valid,
+    input job_t                                                vit_det_job,
+    input depth_one_t                                          vit_det_branch,
+    input logic                                                vit_egress_valid,
+    input decision_t                                           vit_egress_decision
 );
 
   localparam int unsigned SPREAD_W = PM_W + 2;
   localparam int unsigned SPREAD_LIMIT = 2 ** (PM_W - 1);
+  localparam int unsigned MERGE_STEPS = 4;
+  localparam int unsigned SPREAD_BOUND = 2 * MERGE_STEPS * BM_LIMIT;
+  localparam int unsigned CANDIDATE_BOUND = SPREAD_BOUND + 2 * BM_LIMIT;
   localparam int unsigned AGE_W = 6;
   localparam int unsigned WRITE_BACK_LIMIT = 32;
   localparam logic [1:0] LAST_CYCLE = 2'(SLOT_CYCLES - 1);
@@ -76,6 +84,89 @@ module pg_viterbi_checker
       !(acs_valid && acs_write && (acs_cycle == LAST_CYCLE))
       || (spread < SPREAD_W'(SPREAD_LIMIT)))
   else $error("path metric spread %0d reaches 2^%0d", spread, PM_W - 1);
+
+  a_metric_spread_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(acs_valid && acs_write && (acs_cycle == LAST_CYCLE))
+      || (spread <= SPREAD_W'(SPREAD_BOUND)))
+  else $error("path metric spread %0d above the merge bound %0d", spread, SPREAD_BOUND);
+
+  // candidates of one compare, relative to branch 0
+  logic [ENDS-1:0][SPREAD_W-1:0] candidate_spread;
+
+  always_comb begin
+    for (int k = 0; k < ENDS; k++) begin
+      logic signed [SPREAD_W-1:0] high;
+      logic signed [SPREAD_W-1:0] low;
+      high = '0;
+      low  = '0;
+      for (int j = 1; j < BRANCHES; j++) begin
+        logic signed [PM_W-1:0] difference;
+        difference = $signed(candidate[k][j] - candidate[k][0]);
+        if (candidate_branch_enable[j]) begin
+          if (SPREAD_W'(difference) > high) begin
+            high = SPREAD_W'(difference);
+          end
+          if (SPREAD_W'(difference) < low) begin
+            low = SPREAD_W'(difference);
+          end
+        end
+      end
+      candidate_spread[k] = high - low;
+    end
+  end
+
+  a_candidate_branch_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !candidate_valid || candidate_branch_enable[0])
+  else $error("compare without branch 0");
+
+  for (genvar k = 0; k < ENDS; k++) begin : g_end
+    a_candidate_spread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(candidate_valid && candidate_end_enable[k])
+        || (candidate_spread[k] <= SPREAD_W'(CANDIDATE_BOUND)))
+    else $error("candidates of end %0d spread over %0d", k, candidate_spread[k]);
+  end
+
+  // the winner is the lowest enabled branch with the largest candidate
+  logic [ENDS-1:0][BRANCHES-1:0][PM_W-1:0] candidate_held;
+  logic [BRANCHES-1:0] branch_enable_held;
+  logic [ENDS-1:0] end_enable_held;
+  logic selection_exact;
+
+  always_ff @(posedge clk) begin
+    if (candidate_valid) begin
+      candidate_held <= candidate;
+      branch_enable_held <= candidate_branch_enable;
+      end_enable_held <= candidate_end_enable;
+    end
+  end
+
+  always_comb begin
+    selection_exact = 1'b1;
+    for (int k = 0; k < ENDS; k++) begin
+      for (int j = 0; j < BRANCHES; j++) begin
+        logic signed [PM_W-1:0] margin;
+        margin = $signed(acs_metric[k] - candidate_held[k][j]);
+        if (end_enable_held[k] && branch_enable_held[j]) begin
+          if ((margin < 0) || ((BRANCH_W'(j) < acs_winner[k]) && (margin == 0))) begin
+            selection_exact = 1'b0;
+          end
+          if ((BRANCH_W'(j) == acs_winner[k]) && (margin != 0)) begin
+            selection_exact = 1'b0;
+          end
+        end
+      end
+      if (end_enable_held[k] && !branch_enable_held[acs_winner[k]]) begin
+        selection_exact = 1'b0;
+      end
+    end
+  end
+
+  a_selection_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) !acs_valid || selection_exact)
+  else $error("compare-select did not take the largest candidate");
 
   // input groups
   logic last_valid;
@@ -210,23 +301,28 @@ bind pg_viterbi pg_viterbi_checker #(
     .LATENCY  (BEST_STAGE + 4),
     .JOB_SLOTS(JOB_SLOTS)
 ) u_viterbi_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .bmu_vit_valid        (bmu_vit_valid),
-    .bmu_vit_cycle        (bmu_vit_cycle),
-    .bmu_vit_job          (bmu_vit_job),
-    .context_read_enable  (context_read_enable),
-    .context_read_address (context_read_address),
-    .context_write_enable (context_write_enable),
-    .context_write_address(context_write_address),
-    .acs_valid            (acs_valid_write),
-    .acs_cycle            (tag_s[WRITE_STAGE].cycle),
-    .acs_num_states       (entry_write.num_states),
-    .acs_write            (entry_write.write_context),
-    .acs_metric           (new_metric_write),
-    .vit_det_valid        (vit_det_valid),
-    .vit_det_job          (vit_det_job),
-    .vit_det_branch       (vit_det_branch),
-    .vit_egress_valid     (vit_egress_valid),
-    .vit_egress_decision  (vit_egress_decision)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .bmu_vit_valid          (bmu_vit_valid),
+    .bmu_vit_cycle          (bmu_vit_cycle),
+    .bmu_vit_job            (bmu_vit_job),
+    .context_read_enable    (context_read_enable),
+    .context_read_address   (context_read_address),
+    .context_write_enable   (context_write_enable),
+    .context_write_address  (context_write_address),
+    .acs_valid              (acs_valid_write),
+    .acs_cycle              (tag_s[WRITE_STAGE].cycle),
+    .acs_num_states         (entry_write.num_states),
+    .acs_write              (entry_write.write_context),
+    .acs_metric             (new_metric_write),
+    .acs_winner             (winner_write),
+    .candidate_valid        (u_acs.acs_valid_s2),
+    .candidate              (u_acs.candidate_s2),
+    .candidate_branch_enable(u_acs.branch_enable_s2),
+    .candidate_end_enable   (u_acs.end_enable_s2),
+    .vit_det_valid          (vit_det_valid),
+    .vit_det_job            (vit_det_job),
+    .vit_det_branch         (vit_det_branch),
+    .vit_egress_valid       (vit_egress_valid),
+    .vit_egress_decision    (vit_egress_decision)
 );
