@@ -8,7 +8,8 @@ GATE_DIR := build/gate
 # GATE_MIXED=1 runs the top RTL with the units named in GATE_MIXED_UNITS replaced by their own netlists
 # from make synth-unit, for use before a full-size netlist exists
 GATE_UNIT_DIR ?= build
-GATE_MIXED_UNITS ?= pg_ingress pg_scheduler pg_front_end pg_bmu pg_error_detectors pg_loop_filters pg_egress
+GATE_MIXED_UNITS ?= pg_apb_regs pg_ingress pg_scheduler pg_front_end pg_mf_bank pg_bmu pg_viterbi \
+	pg_error_detectors pg_loop_filters pg_egress
 GATE_MIXED_TOP := $(GATE_DIR)/mixed/pg_cpm_demod_mixed.v
 GATE_MIXED_NETLIST = $(GATE_MIXED_TOP) \
 	$(foreach unit,$(GATE_MIXED_UNITS),$(GATE_UNIT_DIR)/syn-$(unit)/results/asap7/$(unit)/base/1_2_yosys.v)
@@ -17,7 +18,7 @@ GATE_NETLIST ?= $(GATE_MIXED_NETLIST)
 else
 GATE_NETLIST ?= build/syn/results/asap7/pg_cpm_demod/base/1_2_yosys.v
 endif
-GATE_WORK := $(GATE_DIR)/$(basename $(notdir $(firstword $(GATE_NETLIST))))
+GATE_WORK ?= $(GATE_DIR)/$(basename $(notdir $(firstword $(GATE_NETLIST))))
 GATE_LABEL = $(firstword $(GATE_NETLIST))$(if $(word 2,$(GATE_NETLIST)), with $(words $(wordlist 2,999,$(GATE_NETLIST))) unit netlists)
 GATE_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_AO_RVT_TT_201020.v \
@@ -35,7 +36,7 @@ GATE_VECTORS := $(GATE_DIR)/gate_vectors
 GATE_VECTOR_SOURCES := dv/gate/gate_vectors.cpp dv/model/pg_model.cpp dv/tb/cpm_modulator.cpp
 GATE_RTL_NETLIST := $(GATE_DIR)/rtl/pg_cpm_demod_rtl.v
 
-.PHONY: gate-x gate-sim gate-rtl-netlist gate-mixed-netlist gate-inputs gate-netlist-path
+.PHONY: gate-x gate-sim gate-rtl-netlist gate-mixed-netlist gate-inputs gate-force
 
 # a netlist or cell file that is missing fails the check instead of skipping it
 gate-inputs: $(filter $(GATE_DIR)/%,$(GATE_NETLIST))
@@ -45,11 +46,10 @@ gate-inputs: $(filter $(GATE_DIR)/%,$(GATE_NETLIST))
 		test -f $$file || { echo "gate: FAIL, cell model $$file is missing"; exit 1; }; done
 	@command -v $(IVERILOG) > /dev/null || { echo "gate: FAIL, $(IVERILOG) is not on PATH"; exit 1; }
 
-# the compiled netlist is rebuilt when GATE_NETLIST names another file of the same name
-gate-netlist-path: gate-inputs
-	@mkdir -p $(GATE_WORK)
-	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $(GATE_WORK)/netlist.txt || \
-		echo "$(abspath $(GATE_NETLIST))" > $(GATE_WORK)/netlist.txt
+# the compiled netlist is rebuilt when GATE_NETLIST names other files of the same name
+$(GATE_WORK)/netlist.txt: gate-force | gate-inputs
+	@mkdir -p $(@D)
+	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GATE_NETLIST))" > $@
 
 # the sequential cell file gives "sorry: ifnone with an edge-sensitive path" for its timing paths,
 # which Icarus drops together with every specify block, so those lines are filtered from the log
@@ -62,8 +62,7 @@ $(GATE_WORK)/sim.vvp: $(GATE_WORK)/netlist.txt $(GATE_NETLIST) dv/gate/tb_gate.s
 	@cat $(GATE_WORK)/compile.time
 	mv $@.tmp $@
 
-gate-x: gate-netlist-path
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(GATE_WORK)/sim.vvp
+gate-x: $(GATE_WORK)/sim.vvp
 	@$(GATE_TIME) -f "gate-x: %e s wall, %M kB peak memory" -o $(GATE_WORK)/gate-x.time \
 		$(VVP) -n $(GATE_WORK)/sim.vvp +x_cycles=$(GATE_X_CYCLES) +reset_cycles=$(GATE_RESET_CYCLES) \
 		> $(GATE_WORK)/gate-x.log 2>&1 || true; \
@@ -76,8 +75,7 @@ $(GATE_VECTORS): $(GATE_VECTOR_SOURCES) dv/model/pg_model.h dv/tb/cpm_modulator.
 	@mkdir -p $(@D)
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/tb -Iinclude -o $@ $(GATE_VECTOR_SOURCES)
 
-gate-sim: gate-netlist-path $(GATE_VECTORS)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(GATE_WORK)/sim.vvp
+gate-sim: $(GATE_WORK)/sim.vvp $(GATE_VECTORS)
 	@rm -f $(GATE_WORK)/stimulus.txt $(GATE_WORK)/expected.txt $(GATE_WORK)/seen.txt
 	@$(GATE_VECTORS) generate --stimulus $(GATE_WORK)/stimulus.txt --expected $(GATE_WORK)/expected.txt \
 		--cases dv/tests/cases --channels $(GATE_CHANNELS) --symbols $(GATE_SYMBOLS) --drain $(GATE_DRAIN) \
@@ -104,7 +102,11 @@ $(GATE_RTL_NETLIST): $(wildcard rtl/*.sv) $(GATE_MACROS) rtl/pg_rtl.f
 # the units stay blackboxes here, and their parameters, fixed at unit synthesis, are stripped from the instances
 gate-mixed-netlist: $(GATE_MIXED_TOP)
 
-$(GATE_MIXED_TOP): $(wildcard rtl/*.sv) $(GATE_MACROS) rtl/pg_rtl.f
+$(dir $(GATE_MIXED_TOP))units.txt: gate-force
+	@mkdir -p $(@D)
+	@echo "$(GATE_MIXED_UNITS)" | cmp -s - $@ || echo "$(GATE_MIXED_UNITS)" > $@
+
+$(GATE_MIXED_TOP): $(wildcard rtl/*.sv) $(GATE_MACROS) rtl/pg_rtl.f $(dir $(GATE_MIXED_TOP))units.txt
 	@mkdir -p $(@D)
 	$(YOSYS) -q -l $(@D)/yosys.log -p "read_slang --top $(TOP) -G COHERENT=1 -f rtl/pg_rtl.f $(GATE_MACROS) \
 		--blackboxed-module fakeram7_256x256 --blackboxed-module fakeregfile_64x64 \
