@@ -307,15 +307,49 @@ along the best path:
 ``Q`` is updated after ``e_mon`` is formed, which is the forgetting factor
 ``a = 0.875``. Jobs ``n < 6`` leave ``Q`` unchanged.
 
+Lock statistics
+~~~~~~~~~~~~~~~
+
+Two further values of job ``n >= 6`` judge lock. Unlike the errors, whose
+window sums are also small on noise or on a slipping phase, each has a
+positive mean only while the receiver is locked and a mean of zero or below
+otherwise.
+
+The reference coherence ``c_ref`` correlates the monitor pulse's on-time
+output along the best path with the monitor reference ``Q`` before its
+update. It is positive while the residual carrier frequency is small enough
+that ``Q`` follows the signal, the timing is near its lock point and the
+decisions are right. It is used in both builds.
+
+.. code-block:: text
+
+   vi    = rnd(Qi*yi + Qq*yq, 16)
+   vq    = rnd(Qi*yq - Qq*yi, 16)
+   c_ref = sat(vi - |vq|, 24)
+
+The phase coherence ``c_phase`` compares the in-phase and quadrature parts
+of the decision-directed correlation on the PED pulses. It is positive while
+the carrier phase is within 45 degrees of the decided path. In the
+noncoherent build it is zero.
+
+.. code-block:: text
+
+   ci      = sum over p in PED mask of proj(ontime_p, A_p)
+   cq      = sum over p in PED mask of proj(ontime_p, (A_p + 4) mod 16)
+   c_phase = |ci| - |cq|
+
+``ci`` and ``cq`` are exact 21-bit sums and ``c_phase`` is a 22-bit value.
+Jobs ``n < 6`` form neither value.
+
 Lock monitor
 ------------
 
 Each channel has a lock state: frequency acquisition (0), frequency
 refinement (3), timing and phase acquisition (1) and tracking (2). It starts
-in frequency acquisition. The
-monitor keeps four window sums ``Sf, St, Sp, Sm`` (40 bits, saturating), a
-window count and a hold-off count. When a context starts or any commit
-takes effect, the hold-off is 9 and the sums and count are zero.
+in frequency acquisition. The monitor keeps four window sums ``Sr, St, Sc,
+Sm`` of ``c_ref``, ``e_ted``, ``c_phase`` and ``e_mon`` (40 bits,
+saturating), a window count and a hold-off count. When a context starts or
+any commit takes effect, the hold-off is 9 and the sums and count are zero.
 
 For job ``n`` the monitor reads the lock state ``L`` before the update; the
 loop filters of job ``n`` use ``L``. Then:
@@ -323,37 +357,53 @@ loop filters of job ``n`` use ``L``. Then:
 1. If the probe is running, nothing below happens.
 2. If the hold-off is non-zero it is decremented and the errors are ignored.
    This applies to every job, including jobs ``n < 6``.
-3. Otherwise, for jobs ``n >= 6``, the errors are added to the sums and the
-   count is incremented.
-   When the count reaches the window length ``W`` the window is judged, and
-   the sums and count are cleared.
+3. Otherwise, for jobs ``n >= 6``, the four values are added to the sums
+   and the count is incremented. When the count reaches the window length
+   ``W`` the window is judged, and the sums and count are cleared.
 
-A window is judged with the magnitudes of the sums against the channel's
-thresholds. False lock means ``|Sm| >= false_threshold`` and
-``|St| < timing_threshold``. Phase good means ``|Sp| < phase_threshold`` in
-the coherent build and is always true in the noncoherent build.
+A window is judged with four conditions. The thresholds are the channel's
+32-bit unsigned registers, compared with the 40-bit signed sums.
 
-=========  ===========================================  ====================
-state      judgement                                    result
-=========  ===========================================  ====================
-0          ``|Sf| < freq_threshold``                    state 3
-3          ``|Sf| < freq_threshold``                    state 1
-1          false lock                                   re-seed, state 1
-1          ``|St| < timing_threshold`` and phase good   state 2, lock event
-2          false lock                                   re-seed, loss event,
-                                                        state 1
-2          ``|St| >= timing_threshold`` or not phase    loss event, state 1
-           good
-=========  ===========================================  ====================
+================  ===========================================================
+condition         rule
+================  ===========================================================
+frequency good    ``Sr >= freq_threshold``
+phase good        ``Sc >= phase_threshold`` in the coherent build, always
+                  true in the noncoherent build
+timing good       ``|St| < timing_threshold``
+false lock        ``|Sm| >= false_threshold`` and timing good
+================  ===========================================================
 
-Frequency refinement runs the frequency loop at its tracking gain, so the
-estimate that is held from state 1 onward in the coherent build carries far
-less self-noise than the acquisition estimate. A re-seed adds the re-seed jump to the timing output of job ``n``, counts a
-false lock and sets the hold-off to 8. The jump is applied by the front end
-of job ``n + 3``, and the first symbol it moves is ``n + 3``, whose TED error
-is formed by job ``n + 9``. The hold-off therefore covers jobs ``n + 1`` to
-``n + 8`` and the next window starts with job ``n + 9``. The window length
-must be at least 16, which exceeds this delay.
+The first row of the following table that matches the state and the
+conditions decides the result.
+
+=========  ========================================  =========================
+state      condition                                 result
+=========  ========================================  =========================
+0          frequency good                            state 3
+3          frequency good                            state 1
+3          otherwise                                 state 0
+1          false lock                                re-seed, state 1
+1          not frequency good                        state 0
+1          timing good and phase good                state 2, lock event
+2          false lock                                re-seed, loss event,
+                                                     state 1
+2          not frequency good                        loss event, state 0
+2          not timing good or not phase good         loss event, state 1
+=========  ========================================  =========================
+
+Any other combination leaves the state unchanged. A re-seed adds the
+re-seed jump to the timing output of job ``n``, counts a false lock and sets
+the hold-off to 8. The jump is applied by the front end of job ``n + 3``,
+and the first symbol it moves is ``n + 3``, whose TED error is formed by job
+``n + 9``. The hold-off therefore covers jobs ``n + 1`` to ``n + 8`` and the
+next window starts with job ``n + 9``. The window length must be at least
+16, which exceeds this delay. Re-seeds happen only in states 1 and 2, at most
+once every ``W + 8`` jobs.
+
+Because every transition happens at the end of a window, a loss of lock that
+lasts from job ``n`` onward is reported by the end of the second window that
+starts after ``n``, at most ``2 W + 9`` jobs later.
 
 S-curve probe
 ~~~~~~~~~~~~~
@@ -389,8 +439,9 @@ no update and outputs ``delta = 0``.
 
 The frequency loop updates only in lock states 0 and 3 in the coherent build
 (the FDD estimate is held once frequency lock is declared) and in every state
-in the noncoherent build. The phase loop updates only in states 1 and 2, and
-only in the coherent build. A loop selected by a running probe makes no
+in the noncoherent build. The phase loop updates only in states 3, 1 and 2,
+and only in the coherent build, so its integrator absorbs the residual that
+the FDD leaves before the estimate is held. A loop selected by a running probe makes no
 update, and a frozen timing loop outputs ``delta = 0``.
 
 The outputs ``(delta(n), nu(n), theta(n))`` are applied by the front end of

@@ -138,10 +138,18 @@ offset    name                  access  reset       description
 0x2C      ``GAIN_PHINT_TRK``    RW      0           integral phase gain
 0x30      ``LOCK_WINDOW``       RW      64          window length, symbols,
                                                     bits 15:0
-0x34      ``FREQ_THRESHOLD``    RW      0           32-bit unsigned
-0x38      ``TIMING_THRESHOLD``  RW      0           32-bit unsigned
-0x3C      ``PHASE_THRESHOLD``   RW      0           32-bit unsigned
-0x40      ``FALSE_THRESHOLD``   RW      0xFFFFFFFF  32-bit unsigned
+0x34      ``FREQ_THRESHOLD``    RW      0           reference coherence sum
+                                                    at or above it is
+                                                    frequency good, unsigned
+0x38      ``TIMING_THRESHOLD``  RW      0           TED sum magnitude below
+                                                    it is timing good,
+                                                    unsigned
+0x3C      ``PHASE_THRESHOLD``   RW      0           phase coherence sum at or
+                                                    above it is phase good,
+                                                    unsigned
+0x40      ``FALSE_THRESHOLD``   RW      0xFFFFFFFF  monitor TED sum magnitude
+                                                    at or above it is false
+                                                    lock, unsigned
 0x44      ``RESEED_JUMP``       RW      0           forward jump, input
                                                     samples with 16 fraction
                                                     bits, bits 18:0
