@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 
 namespace pg {
 
@@ -95,6 +96,62 @@ int64_t loop_gain(int64_t error, uint32_t gain_register) {
   const int64_t mantissa = gain_register & 0xFFFF;
   const int shift = (gain_register >> 16) & 31;
   return sat(rnd(error * mantissa, shift), 32);
+}
+
+int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq) {
+  const int64_t vi = rnd(reference.i * yi + reference.q * yq, 16);
+  const int64_t vq = rnd(reference.i * yq - reference.q * yi, 16);
+  return sat(vi - std::abs(vq), 24);
+}
+
+int64_t phase_coherence(int64_t ci, int64_t cq) { return std::abs(ci) - std::abs(cq); }
+
+// thresholds are unsigned, so a negative sum is never at or above one
+LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config) {
+  const auto threshold = [&](unsigned index) { return int64_t(uint64_t(config.reg[index])); };
+  LockConditions c;
+  c.frequency_good = sums.reference >= threshold(REG_FREQ_THRESHOLD);
+  c.phase_good = !coherent || sums.phase >= threshold(REG_PHASE_THRESHOLD);
+  c.timing_good = std::abs(sums.timing) < threshold(REG_TIMING_THRESHOLD);
+  c.false_lock = std::abs(sums.monitor) >= threshold(REG_FALSE_THRESHOLD) && c.timing_good;
+  return c;
+}
+
+Judgement judge(unsigned state, const LockConditions &c) {
+  Judgement j;
+  j.state = state;
+  switch (state) {
+    case 0:
+      if (c.frequency_good) j.state = 3;
+      break;
+    case 3:
+      j.state = c.frequency_good ? 1 : 0;
+      break;
+    case 1:
+      if (c.false_lock) {
+        j.reseed = true;
+      } else if (!c.frequency_good) {
+        j.state = 0;
+      } else if (c.timing_good && c.phase_good) {
+        j.state = 2;
+        j.lock = true;
+      }
+      break;
+    case 2:
+      if (c.false_lock) {
+        j.reseed = true;
+        j.loss = true;
+        j.state = 1;
+      } else if (!c.frequency_good) {
+        j.loss = true;
+        j.state = 0;
+      } else if (!c.timing_good || !c.phase_good) {
+        j.loss = true;
+        j.state = 1;
+      }
+      break;
+  }
+  return j;
 }
 
 int16_t Profile::tap(unsigned pulse, unsigned t) const {
@@ -362,62 +419,48 @@ Errors ChannelModel::detectors(const FilterOutputs &fresh) {
   const int64_t yi = proj(prev.ontime[m].i, prev.ontime[m].q, am);
   const int64_t yq = proj(prev.ontime[m].i, prev.ontime[m].q, (am + 4) & 15);
   err.monitor = sat(rnd(monitor_ref_.i * mdyi + monitor_ref_.q * mdyq, 16), 24);
+  err.c_ref = reference_coherence(monitor_ref_, yi, yq);
+  if (coherent_) {
+    int64_t ci = 0, cq = 0;
+    for (unsigned p = 0; p < 4; ++p)
+      if (config_.ped_mask() & (1u << p)) {
+        ci += proj(prev.ontime[p].i, prev.ontime[p].q, depth_one_[p]);
+        cq += proj(prev.ontime[p].i, prev.ontime[p].q, (depth_one_[p] + 4) & 15);
+      }
+    err.c_phase = phase_coherence(ci, cq);
+  }
   monitor_ref_ = {sat(monitor_ref_.i + rnd(yi - monitor_ref_.i, 3), 20),
                   sat(monitor_ref_.q + rnd(yq - monitor_ref_.q, 3), 20)};
   return err;
 }
 
-bool ChannelModel::monitor(const Errors &errors, bool valid) {
+bool ChannelModel::monitor(const Errors &errors, bool valid, JobTrace &job_trace) {
   if (probe_running_) return false;
   if (holdoff_ != 0) {
     --holdoff_;
     return false;
   }
   if (!valid) return false;
-  sum_f_ = sat(sum_f_ + errors.fdd, 40);
-  sum_t_ = sat(sum_t_ + errors.ted, 40);
-  sum_p_ = sat(sum_p_ + errors.ped, 40);
-  sum_m_ = sat(sum_m_ + errors.monitor, 40);
+  sums_.reference = sat(sums_.reference + errors.c_ref, 40);
+  sums_.timing = sat(sums_.timing + errors.ted, 40);
+  sums_.phase = sat(sums_.phase + errors.c_phase, 40);
+  sums_.monitor = sat(sums_.monitor + errors.monitor, 40);
   if (++window_count_ < config_.lock_window()) return false;
 
-  const int64_t af = std::abs(sum_f_), at = std::abs(sum_t_), ap = std::abs(sum_p_), am = std::abs(sum_m_);
-  sum_f_ = sum_t_ = sum_p_ = sum_m_ = 0;
+  job_trace.judged = true;
+  job_trace.window = sums_;
+  job_trace.conditions = lock_conditions(coherent_, sums_, config_);
+  sums_ = WindowSums{};
   window_count_ = 0;
-  const bool timing_good = at < int64_t(config_.reg[REG_TIMING_THRESHOLD]);
-  const bool phase_good = !coherent_ || ap < int64_t(config_.reg[REG_PHASE_THRESHOLD]);
-  const bool false_lock = am >= int64_t(config_.reg[REG_FALSE_THRESHOLD]) && timing_good;
-  bool reseed = false;
-  switch (lock_) {
-    case 0:
-      if (af < int64_t(config_.reg[REG_FREQ_THRESHOLD])) lock_ = 3;
-      break;
-    case 3:
-      if (af < int64_t(config_.reg[REG_FREQ_THRESHOLD])) lock_ = 1;
-      break;
-    case 1:
-      if (false_lock) {
-        reseed = true;
-      } else if (timing_good && phase_good) {
-        lock_ = 2;
-        ++locks_;
-      }
-      break;
-    case 2:
-      if (false_lock) {
-        reseed = true;
-        ++losses_;
-        lock_ = 1;
-      } else if (!timing_good || !phase_good) {
-        ++losses_;
-        lock_ = 1;
-      }
-      break;
-  }
-  if (reseed) {
+  const Judgement result = judge(lock_, job_trace.conditions);
+  lock_ = result.state;
+  locks_ += result.lock;
+  losses_ += result.loss;
+  if (result.reseed) {
     ++false_locks_;
     holdoff_ = 8;
   }
-  return reseed;
+  return result.reseed;
 }
 
 LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid, bool reseed) {
@@ -439,7 +482,7 @@ LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid,
   }
   if ((!coherent_ || lock == 0 || lock == 3) && !(probing && probe == 2))
     nu_ = uint32_t(uint64_t(nu_) + uint64_t(gain(REG_GAIN_FREQ_ACQ, errors.fdd)));
-  if (coherent_ && (lock == 1 || lock == 2) && !(probing && probe == 1)) {
+  if (coherent_ && lock != 0 && !(probing && probe == 1)) {
     const int64_t proportional = gain(REG_GAIN_PHASE_ACQ, errors.ped);
     if (config_.second_order()) {
       integrator_ = sat(integrator_ + gain(REG_GAIN_PHINT_ACQ, errors.ped), 32);
@@ -486,7 +529,7 @@ void ChannelModel::start_probe() {
 void ChannelModel::commit(const Config &config) {
   config_ = config;
   holdoff_ = 9;
-  sum_f_ = sum_t_ = sum_p_ = sum_m_ = 0;
+  sums_ = WindowSums{};
   window_count_ = 0;
   if (config_.probe_enable()) start_probe();
 }
@@ -548,7 +591,7 @@ bool ChannelModel::step() {
   // monitor, loops and probe
   const unsigned lock = lock_;
   const bool probing = probe_running_;
-  const bool reseed = monitor(errors, valid);
+  const bool reseed = monitor(errors, valid, job_trace);
   const LoopOutputs out = loops(lock, errors, valid, reseed);
   loop_out_.push_back(out);
   if (probing && valid) {

@@ -121,7 +121,36 @@ struct Errors {
   int64_t ped = 0;
   int64_t fdd = 0;
   int64_t monitor = 0;
+  int64_t c_ref = 0;
+  int64_t c_phase = 0;
 };
+
+// window sums Sr, St, Sc and Sm of the lock monitor
+struct WindowSums {
+  int64_t reference = 0;
+  int64_t timing = 0;
+  int64_t phase = 0;
+  int64_t monitor = 0;
+};
+
+struct LockConditions {
+  bool frequency_good = false;
+  bool phase_good = false;
+  bool timing_good = false;
+  bool false_lock = false;
+};
+
+struct Judgement {
+  unsigned state = 0;
+  bool lock = false;
+  bool loss = false;
+  bool reseed = false;
+};
+
+int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq);
+int64_t phase_coherence(int64_t ci, int64_t cq);
+LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config);
+Judgement judge(unsigned state, const LockConditions &conditions);
 
 struct LoopOutputs {
   int64_t delta = 0;
@@ -141,6 +170,9 @@ struct JobTrace {
   Errors errors{};
   bool errors_valid = false;
   unsigned lock_state = 0;
+  bool judged = false;
+  WindowSums window{};
+  LockConditions conditions{};
   bool reseed = false;
   int slip = 0;
   int64_t tau = 0;
@@ -174,6 +206,7 @@ class ChannelModel {
   uint64_t locks() const { return locks_; }
   uint64_t losses() const { return losses_; }
   uint64_t false_locks() const { return false_locks_; }
+  const WindowSums &window_sums() const { return sums_; }
   bool probe_running() const { return probe_running_; }
   bool probe_done() const { return probe_done_; }
   int64_t probe_sum() const { return probe_sum_; }
@@ -197,7 +230,7 @@ class ChannelModel {
   void matched_filters(int64_t symbol, FilterOutputs &out) const;
   void viterbi(int64_t symbol, const FilterOutputs &fresh, JobTrace &job_trace);
   Errors detectors(const FilterOutputs &fresh);
-  bool monitor(const Errors &errors, bool valid);
+  bool monitor(const Errors &errors, bool valid, JobTrace &job_trace);
   LoopOutputs loops(unsigned lock, const Errors &errors, bool valid, bool reseed);
   void emit(uint8_t decision);
 
@@ -234,7 +267,7 @@ class ChannelModel {
   Cplx monitor_ref_{};
 
   unsigned lock_ = 0;
-  int64_t sum_f_ = 0, sum_t_ = 0, sum_p_ = 0, sum_m_ = 0;
+  WindowSums sums_{};
   unsigned window_count_ = 0;
   unsigned holdoff_ = 9;
 

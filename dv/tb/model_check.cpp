@@ -320,19 +320,163 @@ void check_noncoherent() {
   expect("second symbol metric from state 1", trace[6].metrics[0][1], 1);
 }
 
+void check_lock_statistics() {
+  expect("c_ref aligned", reference_coherence({625, 188}, 5000, 1500), 52);
+  expect("c_ref converging", reference_coherence({1172, 352}, 5000, 1500), 97);
+  expect("c_ref quadrature", reference_coherence({0, 1000}, 1000, 0), -15);
+  expect("c_ref opposite", reference_coherence({-4000, 0}, 4000, 0), -244);
+  expect("c_ref rounds half up", reference_coherence({1, 0}, 32768, 0), 1);
+  expect("c_ref negative half", reference_coherence({1, 0}, -32768, 0), 0);
+  expect("c_ref rounds before magnitude", reference_coherence({0, -1}, 32768, 0), -1);
+  expect("c_ref negative vq half", reference_coherence({0, 1}, 32768, 0), 0);
+
+  // saturation needs projections wider than the 19 bits of the datapath, so only the function sees it
+  expect("c_ref saturates low", reference_coherence({-524288, -524288}, 1048576, -1048576), -8388608);
+  expect("c_ref saturates high", reference_coherence({524287, 524287}, 2097152, 2097152), 8388607);
+
+  expect("c_phase in phase", phase_coherence(5000, 1500), 3500);
+  expect("c_phase quadrature", phase_coherence(1500, -5000), -3500);
+  expect("c_phase negative ci", phase_coherence(-5000, 1500), 3500);
+  expect("c_phase both negative", phase_coherence(-1500, -5000), -3500);
+  expect("c_phase largest", phase_coherence(-1048576, 0), 1048576);
+  expect("c_phase smallest", phase_coherence(0, -1048576), -1048576);
+  expect("c_phase extremes", phase_coherence(1048575, -1048576), -1);
+
+  // one tap of one half on constant input gives on-time outputs (5000, 1500) along angle 0
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  for (bool coherent : {true, false}) {
+    const std::string name = coherent ? "coherent" : "noncoherent";
+    ChannelModel model(coherent, basic_config(), two_state_profile(0, entries));
+    model.set_trace(true);
+    feed_constant(model, 4 * 12 + 6, 20000, 6000);
+    model.run();
+    const auto &trace = model.trace();
+    expect(name + " ontime i", trace[6].filters.ontime[0].i, 5000);
+    expect(name + " ontime q", trace[6].filters.ontime[0].q, 1500);
+    expect(name + " depth one angle", trace[7].depth_one_angle[0], 0);
+    expect(name + " no c_ref before job 6", trace[5].errors.c_ref, 0);
+    expect(name + " c_ref job 6 reads Q of zero", trace[6].errors.c_ref, 0);
+    expect(name + " c_ref job 7", trace[7].errors.c_ref, 52);
+    expect(name + " c_ref job 8", trace[8].errors.c_ref, 97);
+    expect(name + " c_ref job 11", trace[11].errors.c_ref, 203);
+    expect(name + " c_phase job 6", trace[6].errors.c_phase, coherent ? 3500 : 0);
+    expect(name + " c_phase job 9", trace[9].errors.c_phase, coherent ? 3500 : 0);
+  }
+  ChannelModel rotated(true, basic_config(), two_state_profile(0, entries));
+  rotated.set_trace(true);
+  feed_constant(rotated, 4 * 12 + 6, 6000, 20000);
+  rotated.run();
+  expect("c_phase negative end to end", rotated.trace()[8].errors.c_phase, -3500);
+  expect("c_ref rotated", rotated.trace()[8].errors.c_ref, 97);
+}
+
+Config threshold_config(uint32_t freq, uint32_t timing, uint32_t phase, uint32_t false_lock) {
+  Config config = basic_config();
+  config.reg[REG_FREQ_THRESHOLD] = freq;
+  config.reg[REG_TIMING_THRESHOLD] = timing;
+  config.reg[REG_PHASE_THRESHOLD] = phase;
+  config.reg[REG_FALSE_THRESHOLD] = false_lock;
+  return config;
+}
+
+void check_conditions() {
+  const int64_t top = (int64_t(1) << 39) - 1;
+  const int64_t bottom = -(int64_t(1) << 39);
+  Config config = threshold_config(1000, 1000, 2000, 5000);
+  auto conditions = [&](bool coherent, int64_t r, int64_t t, int64_t c, int64_t m) {
+    return lock_conditions(coherent, WindowSums{r, t, c, m}, config);
+  };
+  expect("frequency at threshold", conditions(true, 1000, 0, 0, 0).frequency_good, 1);
+  expect("frequency below threshold", conditions(true, 999, 0, 0, 0).frequency_good, 0);
+  expect("frequency largest sum", conditions(true, top, 0, 0, 0).frequency_good, 1);
+  expect("phase at threshold", conditions(true, 0, 0, 2000, 0).phase_good, 1);
+  expect("phase below threshold", conditions(true, 0, 0, 1999, 0).phase_good, 0);
+  expect("phase negative", conditions(true, 0, 0, -2000, 0).phase_good, 0);
+  expect("phase ignored noncoherent", conditions(false, 0, 0, bottom, 0).phase_good, 1);
+  expect("timing below threshold", conditions(true, 0, -999, 0, 0).timing_good, 1);
+  expect("timing magnitude at threshold", conditions(true, 0, -1000, 0, 0).timing_good, 0);
+  expect("timing positive at threshold", conditions(true, 0, 1000, 0, 0).timing_good, 0);
+  expect("false lock negative sum", conditions(true, 0, 0, 0, -5000).false_lock, 1);
+  expect("false lock below", conditions(true, 0, 0, 0, 4999).false_lock, 0);
+  expect("false lock needs timing good", conditions(true, 0, 1000, 0, 5000).false_lock, 0);
+
+  // negative sums against unsigned thresholds, where a signed 32-bit compare would pass
+  config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  expect("zero sum meets zero threshold", conditions(true, 0, 0, 0, 0).frequency_good, 1);
+  expect("negative sum below zero threshold", conditions(true, -1, 0, 0, 0).frequency_good, 0);
+  expect("negative phase below zero threshold", conditions(true, 0, 0, -1, 0).phase_good, 0);
+  expect("lowest sum below zero threshold", conditions(true, bottom, 0, bottom, 0).frequency_good, 0);
+  config = threshold_config(0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu);
+  expect("minus one below all ones", conditions(true, -1, 0, 0, 0).frequency_good, 0);
+  expect("phase minus one below all ones", conditions(true, 0, 0, -1, 0).phase_good, 0);
+  expect("sum of all ones meets all ones", conditions(true, 0xFFFFFFFFLL, 0, 0xFFFFFFFFLL, 0).frequency_good, 1);
+  expect("phase sum of all ones", conditions(true, 0, 0, 0xFFFFFFFFLL, 0).phase_good, 1);
+  expect("sum below all ones", conditions(true, 0xFFFFFFFELL, 0, 0, 0).frequency_good, 0);
+  expect("timing all ones", conditions(true, 0, 0xFFFFFFFELL, 0, 0).timing_good, 1);
+  expect("timing lowest sum", conditions(true, 0, bottom, 0, 0).timing_good, 0);
+  expect("false lock minus all ones", conditions(true, 0, 0, 0, -0xFFFFFFFFLL).false_lock, 1);
+  config = threshold_config(0, 0, 0, 0);
+  expect("timing never good at zero", conditions(true, 0, 0, 0, 0).timing_good, 0);
+  expect("no false lock without timing", conditions(true, 0, 0, 0, 0).false_lock, 0);
+}
+
+void check_state_table() {
+  struct Row {
+    const char *name;
+    unsigned state;
+    bool frequency, timing, phase, false_lock;
+    unsigned next;
+    bool lock, loss, reseed;
+  };
+  const Row rows[] = {
+      {"0 frequency good", 0, true, true, true, false, 3, false, false, false},
+      {"0 frequency bad", 0, false, true, true, true, 0, false, false, false},
+      {"3 frequency good", 3, true, false, false, false, 1, false, false, false},
+      {"3 frequency bad", 3, false, true, true, false, 0, false, false, false},
+      {"1 false lock before frequency", 1, false, true, true, true, 1, false, false, true},
+      {"1 false lock", 1, true, true, true, true, 1, false, false, true},
+      {"1 frequency bad", 1, false, true, true, false, 0, false, false, false},
+      {"1 lock", 1, true, true, true, false, 2, true, false, false},
+      {"1 timing bad", 1, true, false, true, false, 1, false, false, false},
+      {"1 phase bad", 1, true, true, false, false, 1, false, false, false},
+      {"2 false lock before frequency", 2, false, true, true, true, 1, false, true, true},
+      {"2 false lock", 2, true, true, true, true, 1, false, true, true},
+      {"2 frequency bad", 2, false, false, false, false, 0, false, true, false},
+      {"2 timing bad", 2, true, false, true, false, 1, false, true, false},
+      {"2 phase bad", 2, true, true, false, false, 1, false, true, false},
+      {"2 holds", 2, true, true, true, false, 2, false, false, false},
+  };
+  for (const Row &row : rows) {
+    LockConditions c;
+    c.frequency_good = row.frequency;
+    c.timing_good = row.timing;
+    c.phase_good = row.phase;
+    c.false_lock = row.false_lock;
+    const Judgement j = judge(row.state, c);
+    const std::string name = std::string("row ") + row.name;
+    expect(name + " state", j.state, row.next);
+    expect(name + " lock", j.lock, row.lock);
+    expect(name + " loss", j.loss, row.loss);
+    expect(name + " re-seed", j.reseed, row.reseed);
+  }
+}
+
 void check_lock_monitor() {
   const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
-  Config config = basic_config();
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
   config.reg[REG_LOCK_WINDOW] = 16;
-  config.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
-  config.reg[REG_TIMING_THRESHOLD] = 0xFFFFFFFFu;
-  config.reg[REG_PHASE_THRESHOLD] = 0xFFFFFFFFu;
   ChannelModel model(true, config, two_state_profile(0, entries));
   model.set_trace(true);
-  feed_constant(model, 4 * 70, 1000, 300);
+  feed_constant(model, 4 * 70, 20000, 6000);
   model.run();
   const auto &trace = model.trace();
   expect("state at job 24", trace[24].lock_state, 0);
+  expect("first window judged at job 24", trace[24].judged, 1);
+  expect("no judgement at job 23", trace[23].judged, 0);
+  int64_t sum = 0;
+  for (unsigned n = 9; n <= 24; ++n) sum += trace[n].errors.c_ref;
+  expect("Sr over jobs 9 to 24", trace[24].window.reference, sum);
+  expect("Sc over jobs 9 to 24", trace[24].window.phase, 16 * 3500);
   expect("refinement at job 25", trace[25].lock_state, 3);
   expect("refinement at job 40", trace[40].lock_state, 3);
   expect("acquisition at job 41", trace[41].lock_state, 1);
@@ -340,11 +484,49 @@ void check_lock_monitor() {
   expect("tracking at job 57", trace[57].lock_state, 2);
   expect("lock events", model.locks(), 1);
 
+  // Sc of 56,000 per window: a threshold just above it drops tracking back to state 1
+  Config strict = config;
+  strict.reg[REG_PHASE_THRESHOLD] = 16 * 3500 + 1;
+  ChannelModel waiting(true, strict, two_state_profile(0, entries));
+  waiting.set_trace(true);
+  feed_constant(waiting, 4 * 70, 20000, 6000);
+  waiting.run();
+  expect("phase not good holds state 1", waiting.trace()[60].lock_state, 1);
+  expect("no lock without phase", waiting.locks(), 0);
+  ChannelModel ignoring(false, strict, two_state_profile(0, entries));
+  ignoring.set_trace(true);
+  feed_constant(ignoring, 4 * 70, 20000, 6000);
+  ignoring.run();
+  expect("noncoherent ignores phase", ignoring.trace()[57].lock_state, 2);
+  expect("noncoherent c_phase sum", ignoring.trace()[56].window.phase, 0);
+
+  // a commit of a stricter phase threshold in tracking gives a loss, and a frequency threshold
+  // above the reference sum then sends state 1 back to state 0
+  ChannelModel losing(true, config, two_state_profile(0, entries));
+  losing.set_trace(true);
+  feed_constant(losing, 4 * 120, 20000, 6000);
+  while (losing.jobs() < 60) losing.step();
+  losing.commit(strict);
+  while (losing.jobs() < 90) losing.step();
+  Config deaf = strict;
+  deaf.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  losing.commit(deaf);
+  losing.run();
+  const auto &lt = losing.trace();
+  expect("tracking before the commit", lt[59].lock_state, 2);
+  expect("hold-off after the commit", lt[68].judged, 0);
+  expect("first window after the commit at job 84", lt[84].judged, 1);
+  expect("tracking until job 84", lt[84].lock_state, 2);
+  expect("loss to state 1 at job 85", lt[85].lock_state, 1);
+  expect("one loss", losing.losses(), 1);
+  expect("state 1 until job 114", lt[114].lock_state, 1);
+  expect("state 0 at job 115", lt[115].lock_state, 0);
+
   config.reg[REG_FALSE_THRESHOLD] = 0;
   config.reg[REG_RESEED_JUMP] = 131072;
   ChannelModel reseeding(true, config, two_state_profile(0, entries));
   reseeding.set_trace(true);
-  feed_constant(reseeding, 4 * 90, 1000, 300);
+  feed_constant(reseeding, 4 * 90, 20000, 6000);
   reseeding.run();
   const auto &rt = reseeding.trace();
   expect("reseed at job 56", rt[56].reseed, 1);
@@ -358,22 +540,27 @@ void check_lock_monitor() {
   expect("slips", reseeding.slips(), 1);
   expect("false locks", reseeding.false_locks(), 2);
   expect("stays in state 1", rt[85].lock_state, 1);
+  expect("no re-seed in state 0 or 3", rt[24].reseed + rt[40].reseed, 0);
 
   // probe freezes the monitor and counts its errors
   config.reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[REG_FREQ_THRESHOLD] = 0;
   config.reg[REG_PROBE] = 1 | (2 << 1) | (20 << 16);
   ChannelModel probing(true, config, two_state_profile(0, entries), true);
   probing.set_trace(true);
   std::mt19937 random(3);
   for (unsigned k = 0; k < 4 * 70; ++k) probing.push(int16_t(random() % 8000 - 4000), int16_t(random() % 8000 - 4000));
   probing.run();
-  int64_t sum = 0;
+  sum = 0;
   for (unsigned n = 6; n < 26; ++n) sum += probing.trace()[n].errors.fdd;
   expect("probe done", probing.probe_done(), 1);
   expect("probe sum", probing.probe_sum(), sum);
   expect_true("probe sum not trivial", sum != 0);
   expect("monitor frozen", probing.trace()[40].lock_state, 0);
-  expect("monitor resumes", probing.trace()[51].lock_state, 3);
+  bool judged_while_probing = false;
+  for (unsigned n = 0; n < 26; ++n) judged_while_probing |= probing.trace()[n].judged;
+  expect("no window while probing", judged_while_probing, 0);
+  expect("first window after the probe at job 50", probing.trace()[50].judged, 1);
 }
 
 void check_loops() {
@@ -381,6 +568,7 @@ void check_loops() {
   Config config = basic_config();
   config.reg[REG_GAIN_FREQ_ACQ] = 1;
   config.reg[REG_GAIN_TIMING_ACQ] = 1;
+  config.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
   ChannelModel model(true, config, two_state_profile(0, entries));
   model.set_trace(true);
   std::mt19937 random(7);
@@ -394,32 +582,60 @@ void check_loops() {
     ok &= trace[n].loop.nu == nu;
     ok &= trace[n].loop.delta == (n >= 6 ? clamp(trace[n].errors.ted, -65536, 65536) : 0);
     ok &= trace[n].loop.theta == 0;
+    ok &= trace[n].lock_state == 0;
     if (n >= 4) ok &= trace[n].position == trace[n - 1].position + 4 * 65536 + trace[n - 3].loop.delta;
   }
   expect_true("loop outputs and positions", ok);
 
-  // refinement runs the frequency loop at its tracking gain and holds it from state 1
+  // refinement runs the frequency loop at its tracking gain and holds it from state 1, and the
+  // phase loop runs from state 3 at its acquisition gains
   config.reg[REG_GAIN_FREQ_TRK] = 2;
   config.reg[REG_GAIN_TIMING_TRK] = 5;
+  config.reg[REG_GAIN_PHASE_ACQ] = 3;
+  config.reg[REG_GAIN_PHASE_TRK] = 7;
   config.reg[REG_LOCK_WINDOW] = 16;
-  config.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
-  ChannelModel refining(true, config, two_state_profile(0, entries));
-  refining.set_trace(true);
-  for (unsigned k = 0; k < 400; ++k) refining.push(int16_t(random() % 4000 - 2000), int16_t(random() % 4000 - 2000));
-  refining.run();
-  const auto &rt = refining.trace();
-  ok = true;
-  nu = 0;
-  for (unsigned n = 6; n < rt.size(); ++n) {
-    const unsigned lock = rt[n].lock_state;
-    if (lock == 0) nu += uint32_t(rt[n].errors.fdd);
-    if (lock == 3) nu += uint32_t(2 * rt[n].errors.fdd);
-    ok &= rt[n].loop.nu == nu;
-    ok &= rt[n].loop.delta == clamp(rt[n].errors.ted, -65536, 65536);
+  config.reg[REG_FREQ_THRESHOLD] = 0;
+  config.reg[REG_TIMING_THRESHOLD] = 0xFFFFFFFFu;
+  for (bool second_order : {false, true}) {
+    Config loop_config = config;
+    if (second_order) {
+      loop_config.reg[REG_CTRL] |= 1u << 20;
+      loop_config.reg[REG_GAIN_PHINT_ACQ] = 11 | (1 << 16);
+      loop_config.reg[REG_GAIN_PHINT_TRK] = 13 | (2 << 16);
+    }
+    const std::string name = second_order ? "second order" : "first order";
+    ChannelModel refining(true, loop_config, two_state_profile(0, entries));
+    refining.set_trace(true);
+    for (unsigned k = 0; k < 400; ++k) refining.push(int16_t(random() % 4000 + 8000), int16_t(random() % 4000 - 2000));
+    refining.run();
+    const auto &rt = refining.trace();
+    ok = true;
+    nu = 0;
+    uint32_t theta = 0;
+    int64_t integrator = 0;
+    bool saw_state[4] = {false, false, false, false};
+    for (unsigned n = 6; n < rt.size(); ++n) {
+      const unsigned lock = rt[n].lock_state;
+      const int64_t ped = rt[n].errors.ped;
+      saw_state[lock] = true;
+      if (lock == 0) nu += uint32_t(rt[n].errors.fdd);
+      if (lock == 3) nu += uint32_t(2 * rt[n].errors.fdd);
+      if (lock != 0) {
+        const int64_t proportional = lock == 2 ? 7 * ped : 3 * ped;
+        if (second_order) integrator += lock == 2 ? rnd(13 * ped, 2) : rnd(11 * ped, 1);
+        theta += uint32_t(proportional + integrator);
+      }
+      ok &= rt[n].loop.nu == nu;
+      ok &= rt[n].loop.theta == theta;
+      ok &= rt[n].loop.delta == clamp((lock == 2 ? 5 : 1) * rt[n].errors.ted, -65536, 65536);
+    }
+    expect_true(name + " loops by lock state", ok);
+    expect_true(name + " walk reached every state", saw_state[0] && saw_state[1] && saw_state[2] && saw_state[3]);
+    expect(name + " refinement reached", rt[30].lock_state, 3);
+    expect(name + " acquisition reached", rt[45].lock_state, 1);
+    expect_true(name + " phase moved in state 3", rt[40].loop.theta != rt[24].loop.theta);
+    expect_true(name + " integrator not trivial", !second_order || integrator != 0);
   }
-  expect_true("frequency gain by lock state", ok);
-  expect("refinement reached", rt[30].lock_state, 3);
-  expect("acquisition reached", rt[45].lock_state, 1);
 }
 
 void check_random_run(bool coherent) {
@@ -456,6 +672,9 @@ int main() {
   check_trellis();
   check_decisions();
   check_noncoherent();
+  check_lock_statistics();
+  check_conditions();
+  check_state_table();
   check_lock_monitor();
   check_loops();
   check_random_run(true);
