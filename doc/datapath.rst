@@ -380,9 +380,8 @@ conditions decides the result.
 =========  ========================================  =========================
 state      condition                                 result
 =========  ========================================  =========================
-0          frequency good                            state 3
+0          any                                       state 3
 3          frequency good                            state 1
-3          otherwise                                 state 0
 1          false lock                                re-seed, state 1
 1          not frequency good                        state 0
 1          timing good and phase good                state 2, lock event
@@ -392,7 +391,11 @@ state      condition                                 result
 2          not timing good or not phase good         loss event, state 1
 =========  ========================================  =========================
 
-Any other combination leaves the state unchanged. A re-seed adds the
+Any other combination leaves the state unchanged. State 0 therefore lasts
+exactly one window, and state 3 lasts until a window is frequency good. No
+window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
+decisions and hence on the carrier phase, which no loop tracks in that state.
+A re-seed adds the
 re-seed jump to the timing output of job ``n``, counts a false lock and sets
 the hold-off to 8. The jump is applied by the front end of job ``n + 3``,
 and the first symbol it moves is ``n + 3``, whose TED error is formed by job
@@ -441,7 +444,10 @@ The frequency loop updates only in lock states 0 and 3 in the coherent build
 (the FDD estimate is held once frequency lock is declared) and in every state
 in the noncoherent build. The phase loop updates only in states 3, 1 and 2,
 and only in the coherent build, so its integrator absorbs the residual that
-the FDD leaves before the estimate is held. A loop selected by a running probe makes no
+the FDD leaves before the estimate is held. Every job whose lock state ``L``
+is 0 clears the integrator (``I(n) = 0``) and holds ``theta``, so that a
+channel falling back to frequency acquisition does not carry a stale
+frequency residual into the next pull-in. A loop selected by a running probe makes no
 update, and a frozen timing loop outputs ``delta = 0``.
 
 The outputs ``(delta(n), nu(n), theta(n))`` are applied by the front end of

@@ -276,6 +276,7 @@ void FloatModel::run_job(double position, int64_t highest) {
 
   bool errors_valid = false;
   double e_ted = 0.0, e_ped = 0.0, e_fdd = 0.0, e_mon = 0.0;
+  double c_ref = 0.0, c_phase = 0.0;
 
   if (n >= 5) {
     const int64_t i = static_cast<int64_t>(n) - 5;
@@ -338,13 +339,16 @@ void FloatModel::run_job(double position, int64_t highest) {
 
     if (n >= 6) {
       errors_valid = true;
-      Complex slope{};
+      Complex slope{}, correlation{};
       for (int p = 0; p < 4; ++p) {
         Complex dl = previous_.late[p] - previous_.early[p];
         if (config_.ted_mask >> p & 1) slope += rotate(dl, angle[p]);
-        if (config_.coherent && (config_.ped_mask >> p & 1)) e_ped += rotate(previous_.ontime[p], angle[p]).imag();
+        if (config_.coherent && (config_.ped_mask >> p & 1)) correlation += rotate(previous_.ontime[p], angle[p]);
       }
       e_ted = config_.coherent ? slope.real() : (std::conj(depth_reference) * slope).real() / 32768.0;
+      e_ped = correlation.imag();
+      c_phase = std::fabs(correlation.real()) - std::fabs(correlation.imag());
+
       int f = config_.fdd_pulse;
       Complex x0 = previous_.mid;
       Complex d0 = fresh.early[f] - previous_.late[f];
@@ -352,10 +356,13 @@ void FloatModel::run_job(double position, int64_t highest) {
       Complex d1 = fresh.late[f] - fresh.early[f];
       e_fdd = (std::conj(x0) * d0 + std::conj(x1) * d1).imag() / 65536.0;
 
+      // monitor ted and reference coherence, both against the reference before its update
       int m = config_.monitor_pulse;
       Complex dy = rotate(previous_.late[m] - previous_.early[m], angle[m]);
       Complex y = rotate(previous_.ontime[m], angle[m]);
       e_mon = (std::conj(monitor_ref_) * dy).real() / 65536.0;
+      Complex v = std::conj(monitor_ref_) * y / 65536.0;
+      c_ref = v.real() - std::fabs(v.imag());
       monitor_ref_ += (y - monitor_ref_) / 8.0;
     }
     previous_ = fresh;
@@ -367,23 +374,24 @@ void FloatModel::run_job(double position, int64_t highest) {
   if (holdoff_ > 0) {
     --holdoff_;
   } else if (errors_valid) {
-    sum_freq_ += e_fdd;
+    sum_reference_ += c_ref;
     sum_timing_ += e_ted;
-    sum_phase_ += e_ped;
+    sum_phase_ += c_phase;
     sum_monitor_ += e_mon;
     if (++count_ >= config_.lock_window) {
-      bool false_lock = std::fabs(sum_monitor_) >= config_.false_threshold &&
-                        std::fabs(sum_timing_) < config_.timing_threshold;
+      bool frequency_good = sum_reference_ >= config_.freq_threshold;
+      bool phase_good = !config_.coherent || sum_phase_ >= config_.phase_threshold;
       bool timing_good = std::fabs(sum_timing_) < config_.timing_threshold;
-      bool phase_good = !config_.coherent || std::fabs(sum_phase_) < config_.phase_threshold;
-      bool frequency_good = std::fabs(sum_freq_) < config_.freq_threshold;
+      bool false_lock = std::fabs(sum_monitor_) >= config_.false_threshold && timing_good;
       if (lock_ == 0) {
-        if (frequency_good) lock_ = 3;
+        lock_ = 3;
       } else if (lock_ == 3) {
         if (frequency_good) lock_ = 1;
       } else if (lock_ == 1) {
         if (false_lock) {
           reseed = true;
+        } else if (!frequency_good) {
+          lock_ = 0;
         } else if (timing_good && phase_good) {
           lock_ = 2;
           ++lock_events_;
@@ -393,6 +401,9 @@ void FloatModel::run_job(double position, int64_t highest) {
           reseed = true;
           ++loss_events_;
           lock_ = 1;
+        } else if (!frequency_good) {
+          ++loss_events_;
+          lock_ = 0;
         } else if (!timing_good || !phase_good) {
           ++loss_events_;
           lock_ = 1;
@@ -402,8 +413,9 @@ void FloatModel::run_job(double position, int64_t highest) {
         ++false_locks_;
         holdoff_ = 8;
       }
+      window_sums_.push_back({n, state, sum_reference_, sum_timing_, sum_phase_, sum_monitor_});
       count_ = 0;
-      sum_freq_ = sum_timing_ = sum_phase_ = sum_monitor_ = 0.0;
+      sum_reference_ = sum_timing_ = sum_phase_ = sum_monitor_ = 0.0;
     }
   }
 
@@ -416,7 +428,7 @@ void FloatModel::run_job(double position, int64_t highest) {
     out.delta = std::clamp(config_.timing_gain[g] * e_ted, -1.0, 1.0);
     if (state == 0 || state == 3 || !config_.coherent)
       out.nu = wrap_cycles(previous.nu + config_.freq_gain[f] * e_fdd + 0.5) - 0.5;
-    if ((state == 1 || state == 2) && config_.coherent) {
+    if (state != 0 && config_.coherent) {
       double proportional = config_.phase_gain[g] * e_ped;
       if (config_.phase_second_order) {
         integrator_ = std::clamp(integrator_ + config_.phint_gain[g] * e_ped, -0.5, 0.5);
@@ -426,12 +438,13 @@ void FloatModel::run_job(double position, int64_t highest) {
       }
     }
   }
+  if (state == 0) integrator_ = 0.0;
   if (reseed) out.delta += config_.reseed_jump;
   loop_.push_back(out);
 
   double theta = out.theta > 0.5 ? out.theta - 1.0 : out.theta;
-  traces_.push_back({n, tau_, out.nu * config_.sps, 2.0 * kPi * theta, lock_, errors_valid, e_ted, e_ped,
-                     e_fdd, e_mon});
+  traces_.push_back({n, tau_, out.nu * config_.sps, 2.0 * kPi * theta, integrator_, lock_,
+                     errors_valid, e_ted, e_ped, e_fdd, e_mon, c_ref, c_phase});
   ++job_;
 }
 

@@ -78,12 +78,24 @@ struct FloatTrace {
   uint64_t job;
   double tau;    // input samples, within one symbol either way
   double freq;   // cycles per symbol
-  double phase;  // radians
+  double phase;       // radians
+  double integrator;  // cycles per symbol
   int lock;
   bool errors_valid;
   double ted;
   double ped;
   double fdd;
+  double monitor;
+  double reference;   // c_ref
+  double coherence;   // c_phase
+};
+
+struct FloatWindow {
+  uint64_t job;
+  int lock;  // state the window was judged in
+  double reference;
+  double timing;
+  double phase;
   double monitor;
 };
 
@@ -95,6 +107,7 @@ class FloatModel {
 
   const std::vector<FloatDecision>& decisions() const { return decisions_; }
   const std::vector<FloatTrace>& traces() const { return traces_; }
+  const std::vector<FloatWindow>& windows() const { return window_sums_; }
   uint64_t jobs() const { return job_; }
   int lock_state() const { return lock_; }
   uint64_t slips() const { return slips_; }
@@ -150,7 +163,7 @@ class FloatModel {
   int lock_ = 0;
   int holdoff_ = 9;
   int count_ = 0;
-  double sum_freq_ = 0.0;
+  double sum_reference_ = 0.0;
   double sum_timing_ = 0.0;
   double sum_phase_ = 0.0;
   double sum_monitor_ = 0.0;
@@ -163,6 +176,7 @@ class FloatModel {
 
   std::vector<FloatDecision> decisions_;
   std::vector<FloatTrace> traces_;
+  std::vector<FloatWindow> window_sums_;
 };
 
 }  // namespace pg
