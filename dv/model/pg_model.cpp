@@ -122,10 +122,10 @@ Judgement judge(unsigned state, const LockConditions &c) {
   j.state = state;
   switch (state) {
     case 0:
-      if (c.frequency_good) j.state = 3;
+      j.state = 3;
       break;
     case 3:
-      j.state = c.frequency_good ? 1 : 0;
+      if (c.frequency_good) j.state = 1;
       break;
     case 1:
       if (c.false_lock) {
@@ -464,6 +464,7 @@ bool ChannelModel::monitor(const Errors &errors, bool valid, JobTrace &job_trace
 }
 
 LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid, bool reseed) {
+  if (lock == 0) integrator_ = 0;
   LoopOutputs out;
   out.nu = nu_;
   out.theta = theta_;

@@ -430,9 +430,9 @@ void check_state_table() {
   };
   const Row rows[] = {
       {"0 frequency good", 0, true, true, true, false, 3, false, false, false},
-      {"0 frequency bad", 0, false, true, true, true, 0, false, false, false},
+      {"0 frequency bad", 0, false, false, false, true, 3, false, false, false},
       {"3 frequency good", 3, true, false, false, false, 1, false, false, false},
-      {"3 frequency bad", 3, false, true, true, false, 0, false, false, false},
+      {"3 frequency bad", 3, false, true, true, true, 3, false, false, false},
       {"1 false lock before frequency", 1, false, true, true, true, 1, false, false, true},
       {"1 false lock", 1, true, true, true, true, 1, false, false, true},
       {"1 frequency bad", 1, false, true, true, false, 0, false, false, false},
@@ -504,7 +504,7 @@ void check_lock_monitor() {
   // above the reference sum then sends state 1 back to state 0
   ChannelModel losing(true, config, two_state_profile(0, entries));
   losing.set_trace(true);
-  feed_constant(losing, 4 * 120, 20000, 6000);
+  feed_constant(losing, 4 * 160, 20000, 6000);
   while (losing.jobs() < 60) losing.step();
   losing.commit(strict);
   while (losing.jobs() < 90) losing.step();
@@ -521,6 +521,10 @@ void check_lock_monitor() {
   expect("one loss", losing.losses(), 1);
   expect("state 1 until job 114", lt[114].lock_state, 1);
   expect("state 0 at job 115", lt[115].lock_state, 0);
+  expect("state 0 for one window", lt[130].lock_state, 0);
+  expect("state 3 without frequency good", lt[131].lock_state, 3);
+  expect("state 3 holds", lt[150].lock_state, 3);
+  expect("judged in state 3 at job 146", lt[146].judged, 1);
 
   config.reg[REG_FALSE_THRESHOLD] = 0;
   config.reg[REG_RESEED_JUMP] = 131072;
@@ -568,7 +572,7 @@ void check_loops() {
   Config config = basic_config();
   config.reg[REG_GAIN_FREQ_ACQ] = 1;
   config.reg[REG_GAIN_TIMING_ACQ] = 1;
-  config.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[REG_LOCK_WINDOW] = 1000;
   ChannelModel model(true, config, two_state_profile(0, entries));
   model.set_trace(true);
   std::mt19937 random(7);
@@ -606,7 +610,11 @@ void check_loops() {
     const std::string name = second_order ? "second order" : "first order";
     ChannelModel refining(true, loop_config, two_state_profile(0, entries));
     refining.set_trace(true);
-    for (unsigned k = 0; k < 400; ++k) refining.push(int16_t(random() % 4000 + 8000), int16_t(random() % 4000 - 2000));
+    for (unsigned k = 0; k < 640; ++k) refining.push(int16_t(random() % 4000 + 8000), int16_t(random() % 4000 - 2000));
+    while (refining.jobs() < 70) refining.step();
+    Config deaf = loop_config;
+    deaf.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+    refining.commit(deaf);
     refining.run();
     const auto &rt = refining.trace();
     ok = true;
@@ -618,6 +626,7 @@ void check_loops() {
       const unsigned lock = rt[n].lock_state;
       const int64_t ped = rt[n].errors.ped;
       saw_state[lock] = true;
+      if (lock == 0) integrator = 0;
       if (lock == 0) nu += uint32_t(rt[n].errors.fdd);
       if (lock == 3) nu += uint32_t(2 * rt[n].errors.fdd);
       if (lock != 0) {
@@ -635,6 +644,13 @@ void check_loops() {
     expect(name + " acquisition reached", rt[45].lock_state, 1);
     expect_true(name + " phase moved in state 3", rt[40].loop.theta != rt[24].loop.theta);
     expect_true(name + " integrator not trivial", !second_order || integrator != 0);
+    expect(name + " fall back to state 0 at job 95", rt[95].lock_state, 0);
+    expect(name + " state 0 holds the phase", rt[110].loop.theta, rt[94].loop.theta);
+    expect(name + " state 3 again at job 111", rt[111].lock_state, 3);
+    const int64_t ped = rt[111].errors.ped;
+    const int64_t restart = second_order ? rnd(11 * ped, 1) : 0;
+    expect(name + " integrator restarts from zero", uint32_t(rt[111].loop.theta - rt[110].loop.theta),
+           uint32_t(3 * ped + restart));
   }
 }
 
