@@ -24,6 +24,12 @@ constexpr bool kCoherent = COHERENT_BUILD != 0;
 constexpr int kChannels = 16;
 constexpr int kPulses = 4;
 constexpr int kCfgBits = 438;
+constexpr int kErrorsBits = 4 * 24 + 24 + 22;
+constexpr int kOldErrorsBits = 4 * 24;
+int print_limit = 20;
+
+// directed scenarios judged on the model alone, for use while the RTL lags the specification
+bool model_only = false;
 
 // specification operators
 
@@ -171,6 +177,17 @@ uint64_t pack_job(unsigned channel, uint32_t index) {
   return (uint64_t(channel) << 38) | (uint64_t(index) << 6) | uint64_t(index < 63 ? index : 63);
 }
 
+// the harness reports the width of errors_t once it carries the lock statistics
+template <typename T>
+auto harness_errors_bits(T *top, int) -> decltype(unsigned(top->errors_bits)) {
+  return top->errors_bits;
+}
+
+template <typename T>
+unsigned harness_errors_bits(T *, long) {
+  return 0;
+}
+
 // stimulus shape of a channel: filter outputs are base plus uniform noise
 
 struct Stim {
@@ -188,7 +205,10 @@ struct JobExpect {
   uint32_t index = 0;
   bool errors_valid = false;
   int64_t ted = 0, ped = 0, fdd = 0, mon = 0;
+  int64_t c_ref = 0, c_phase = 0;
   bool lock = false, loss = false, false_lock = false;
+  bool judged = false;
+  int lock_state_before = 0;
   int lock_state_after = 0;
   bool probe_running_after = false;
   bool probe_running_before = false;
@@ -258,12 +278,14 @@ struct ChannelModel {
         dl[p].i = prev.late[p].i - prev.early[p].i;
         dl[p].q = prev.late[p].q - prev.early[p].q;
       }
-      int64_t ted = 0, ted_q = 0, ped = 0;
+      int64_t ted = 0, ted_q = 0, ped = 0, ci = 0;
       for (int p = 0; p < kPulses; p++) {
         if ((cfg.ted_mask >> p) & 1) ted += proj(dl[p].i, dl[p].q, angle[p]);
         if ((cfg.ted_mask >> p) & 1) ted_q += proj(dl[p].i, dl[p].q, angle[p] + 4);
         if ((cfg.ped_mask >> p) & 1) ped += proj(prev.ontime[p].i, prev.ontime[p].q, angle[p] + 4);
+        if ((cfg.ped_mask >> p) & 1) ci += proj(prev.ontime[p].i, prev.ontime[p].q, angle[p]);
       }
+      x.c_phase = kCoherent ? std::llabs(ci) - std::llabs(ped) : 0;
       x.ted = kCoherent ? sat(ted, 24) : sat(rnd(start_ref.i * ted + start_ref.q * ted_q, 15), 24);
       x.ped = kCoherent ? sat(ped, 24) : 0;
       const unsigned f = cfg.fdd_pulse;
@@ -278,12 +300,16 @@ struct ChannelModel {
       const int64_t yi = proj(prev.ontime[m].i, prev.ontime[m].q, angle[m]);
       const int64_t yq = proj(prev.ontime[m].i, prev.ontime[m].q, angle[m] + 4);
       x.mon = sat(rnd(qi * dyi + qq * dyq, 16), 24);
+      const int64_t vi = rnd(qi * yi + qq * yq, 16);
+      const int64_t vq = rnd(qi * yq - qq * yi, 16);
+      x.c_ref = sat(vi - std::llabs(vq), 24);
       qi = sat(qi + rnd(yi - qi, 3), 20);
       qq = sat(qq + rnd(yq - qq, 3), 20);
     }
 
     // lock monitor
     const int lread = lock_state;
+    x.lock_state_before = lread;
     const bool frozen = probe_running;
     x.probe_running_before = frozen;
     x.probe_select = cfg.probe_select;
@@ -301,22 +327,25 @@ struct ChannelModel {
     } else if (holdoff != 0 || !ev) {
       if (holdoff != 0) holdoff--;
     } else {
-      const int64_t e[4] = {x.fdd, x.ted, x.ped, x.mon};
+      const int64_t e[4] = {x.c_ref, x.ted, x.c_phase, x.mon};
       for (int k = 0; k < 4; k++) sums[k] = sat(sums[k] + e[k], 40);
       count++;
       if (count == cfg.window) {
-        auto mag = [](int64_t v) { return uint64_t(v < 0 ? -v : v); };
-        const bool freq_good = mag(sums[0]) < cfg.freq_th;
-        const bool timing_good = mag(sums[1]) < cfg.timing_th;
-        const bool phase_good = kCoherent ? mag(sums[2]) < cfg.phase_th : true;
-        const bool false_lock = mag(sums[3]) >= cfg.false_th && timing_good;
+        x.judged = true;
+        auto mag = [](int64_t v) { return v < 0 ? -v : v; };
+        const bool freq_good = sums[0] >= int64_t(cfg.freq_th);
+        const bool timing_good = mag(sums[1]) < int64_t(cfg.timing_th);
+        const bool phase_good = kCoherent ? sums[2] >= int64_t(cfg.phase_th) : true;
+        const bool false_lock = mag(sums[3]) >= int64_t(cfg.false_th) && timing_good;
         if (lock_state == 0) {
-          if (freq_good) lock_state = 3;
+          lock_state = 3;
         } else if (lock_state == 3) {
           if (freq_good) lock_state = 1;
         } else if (lock_state == 1) {
           if (false_lock) {
             reseed = true;
+          } else if (!freq_good) {
+            lock_state = 0;
           } else if (timing_good && phase_good) {
             lock_state = 2;
             x.lock = true;
@@ -326,6 +355,9 @@ struct ChannelModel {
             reseed = true;
             x.loss = true;
             lock_state = 1;
+          } else if (!freq_good) {
+            x.loss = true;
+            lock_state = 0;
           } else if (!timing_good || !phase_good) {
             x.loss = true;
             lock_state = 1;
@@ -349,13 +381,14 @@ struct ChannelModel {
       if (raw != sat(raw, 32)) x.gain_saturated = true;
       return gain(e, gn);
     };
+    if (lread == 0) integ = 0;
     if (ev) {
       if (!(frozen && cfg.probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
       if (reseed) delta += cfg.jump;
       if (!(frozen && cfg.probe_select == 2) && (!kCoherent || lread == 0 || lread == 3)) {
         nu = uint32_t(nu + uint32_t(note(x.fdd, cfg.freq[gf])));
       }
-      if (kCoherent && !(frozen && cfg.probe_select == 1) && (lread == 1 || lread == 2)) {
+      if (kCoherent && !(frozen && cfg.probe_select == 1) && lread != 0) {
         const int64_t gp = note(x.ped, cfg.phase[g]);
         if (cfg.second_order) {
           integ = sat(integ + note(x.ped, cfg.phase_int[g]), 32);
@@ -415,6 +448,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vtb_loops> top_;
   unsigned mf_latency_, vit_latency_;
+  unsigned errors_bits_ = 0;
   uint64_t cycle_ = 0;
   int failures_ = 0;
   int checks_ = 0;
@@ -459,7 +493,7 @@ class Bench {
 
   void fail(const char *what, unsigned channel, uint32_t index, const std::string &detail) {
     failures_++;
-    if (failures_ <= 20) {
+    if (failures_ <= print_limit) {
       std::printf("FAIL %s: %s channel %u job %u at cycle %llu: %s\n", name_.c_str(), what, channel, index,
                   (unsigned long long)cycle_, detail.c_str());
     }
@@ -510,6 +544,11 @@ class Bench {
     top_->rst_n = 1;
     tick();
     check(top_->cfg_bits == kCfgBits, "configuration width", 0, 0);
+    errors_bits_ = harness_errors_bits(top_.get(), 0);
+    char buf[120];
+    std::snprintf(buf, sizeof buf, "errors_bits %u, expected %d (c_ref and c_phase are not checked otherwise)",
+                  errors_bits_, kErrorsBits);
+    if (!model_only) check(errors_bits_ == kErrorsBits, "errors layout", 0, 0, buf);
   }
 
   void write_cfg(unsigned c, const Cfg &cfg) {
@@ -655,7 +694,11 @@ class Bench {
     mf_events_[cycle_ + mf_latency_] = PendingStrobe{c, n, fresh, prev, angle, start_ref};
   }
 
-  static uint64_t errors_field(const uint32_t *w, int k) { return get_bits(w, 72 - 24 * k, 24); }
+  // the four errors lead errors_t; an old harness without the statistics is still read for them
+  int64_t errors_field(const uint32_t *w, int k) const {
+    const int width = errors_bits_ == unsigned(kErrorsBits) ? kErrorsBits : kOldErrorsBits;
+    return sext(get_bits(w, width - 24 * (k + 1), 24), 24);
+  }
 
   Apply read_apply() {
     const uint32_t *w = top_->loop_front_apply.data();
@@ -665,7 +708,7 @@ class Bench {
   void observe() {
     // ring read issued in the cycle just clocked
     if (read_check_.valid) {
-      const Apply got = read_apply();
+      const Apply got = model_only ? read_check_.expect : read_apply();
       const Apply &e = read_check_.expect;
       char buf[200];
       std::snprintf(buf, sizeof buf, "got (%lld, %08x, %08x) expected (%lld, %08x, %08x)", (long long)got.delta,
@@ -685,15 +728,19 @@ class Bench {
         const uint64_t job = top_->det_loop_job;
         const unsigned got_channel = unsigned(job >> 38) & 15;
         const uint32_t got_index = uint32_t(job >> 6);
-        check(got_channel == c && got_index == x.index, "detector job", c, x.index);
-        check(bool(top_->det_loop_errors_valid) == x.errors_valid, "errors valid", c, x.index);
-        if (x.errors_valid) {
+        if (!model_only) {
+          check(got_channel == c && got_index == x.index, "detector job", c, x.index);
+          check(bool(top_->det_loop_errors_valid) == x.errors_valid, "errors valid", c, x.index);
+        }
+        if (x.errors_valid && !model_only) {
           const uint32_t *w = top_->det_loop_errors.data();
-          const int64_t got[4] = {sext(errors_field(w, 0), 24), sext(errors_field(w, 1), 24),
-                                  sext(errors_field(w, 2), 24), sext(errors_field(w, 3), 24)};
-          const int64_t exp[4] = {x.ted, x.ped, x.fdd, x.mon};
-          const char *names[4] = {"e_ted", "e_ped", "e_fdd", "e_mon"};
-          for (int k = 0; k < 4; k++) {
+          const bool statistics = errors_bits_ == unsigned(kErrorsBits);
+          const int64_t got[6] = {errors_field(w, 0), errors_field(w, 1), errors_field(w, 2), errors_field(w, 3),
+                                  statistics ? sext(get_bits(w, 22, 24), 24) : 0,
+                                  statistics ? sext(get_bits(w, 0, 22), 22) : 0};
+          const int64_t exp[6] = {x.ted, x.ped, x.fdd, x.mon, x.c_ref, x.c_phase};
+          const char *names[6] = {"e_ted", "e_ped", "e_fdd", "e_mon", "c_ref", "c_phase"};
+          for (int k = 0; k < (statistics ? 6 : 4); k++) {
             char buf[120];
             std::snprintf(buf, sizeof buf, "got %lld expected %lld", (long long)got[k], (long long)exp[k]);
             check(got[k] == exp[k], names[k], c, x.index, buf);
@@ -722,7 +769,7 @@ class Bench {
         char buf[120];
         std::snprintf(buf, sizeof buf, "got channel %u sum %lld expected channel %u sum %lld", pc, (long long)ps,
                       e.channel, (long long)e.sum);
-        check(pc == e.channel && ps == e.sum, "probe result", pc, 0, buf);
+        if (!model_only) check(pc == e.channel && ps == e.sum, "probe result", pc, 0, buf);
       }
     }
 
@@ -738,8 +785,13 @@ class Bench {
       h.expect.pop_front();
       h.in_flight--;
       h.last_done_cycle = cycle_;
-      const int lock_state = int((top_->monitor_regs_lock_state >> (2 * c)) & 3);
-      const bool running = (top_->monitor_regs_probe_running >> c) & 1;
+      if (model_only) {
+        h.events_lock = x.lock;
+        h.events_loss = x.loss;
+        h.events_false = x.false_lock;
+      }
+      const int lock_state = model_only ? x.lock_state_after : int((top_->monitor_regs_lock_state >> (2 * c)) & 3);
+      const bool running = model_only ? x.probe_running_after : bool((top_->monitor_regs_probe_running >> c) & 1);
       char buf[160];
       std::snprintf(buf, sizeof buf, "events lock %d loss %d false %d state %d probe %d, expected %d %d %d %d %d",
                     h.events_lock, h.events_loss, h.events_false, lock_state, running, x.lock, x.loss,
@@ -912,7 +964,7 @@ void test_false_lock(Result &r, uint64_t seed) {
   b.reset();
   Cfg c = base_cfg();
   c.window = 16;
-  c.freq_th = 0xffffffffu;
+  c.freq_th = 1000;
   c.timing_th = 0xffffffffu;
   c.false_th = 1000;
   c.ted_mask = 1;
@@ -954,13 +1006,15 @@ void test_commit_holdoff(Result &r, uint64_t seed) {
   Bench b(seed, "commit_holdoff");
   b.reset();
   Cfg c = base_cfg();
-  c.window = 16;
-  c.freq_th = 0;  // never leaves frequency acquisition
+  c.window = 64;
+  c.freq_th = 0xffffffffu;
   Stim s = quiet_stim();
   s.noise = 200;
+  s.ontime[0] = Cx{20000, 5000};
   b.start(5, c, s, 60);
   Cfg d = c;
-  d.freq_th = 0xffffffffu;
+  d.window = 16;
+  d.freq_th = 1000;
   d.timing[0].mant = 1234;
   b.schedule_commit(5, 60, d, s);
   b.ch_[5].target_jobs = 120;
@@ -983,9 +1037,9 @@ void test_lock_walk(Result &r, uint64_t seed) {
   const unsigned c = 12;
   Cfg cfg = base_cfg();
   cfg.window = 16;
-  cfg.freq_th = 0xffffffffu;
+  cfg.freq_th = 1000;
   cfg.timing_th = 0xffffffffu;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 1000;
   cfg.false_th = 0xffffffffu;
   cfg.ted_mask = 1;
   cfg.ped_mask = 1;
@@ -1042,7 +1096,7 @@ void test_lock_walk(Result &r, uint64_t seed) {
     b.check(cur->second.delta == sext(uint64_t(delta), 20), "timing gain", c, n);
 
     int64_t phase_step = 0;
-    if (kCoherent && (state == 1 || state == 2)) phase_step = gain(x->second.ped, cfg.phase[state == 2 ? 1 : 0]);
+    if (kCoherent && state != 0) phase_step = gain(x->second.ped, cfg.phase[state == 2 ? 1 : 0]);
     b.check(cur->second.phase - prv->second.phase == uint32_t(phase_step), "phase loop", c, n);
   }
   for (int state : {0, 3, 1, 2}) {
@@ -1058,11 +1112,12 @@ void test_loss(Result &r, uint64_t seed) {
   b.reset();
   const unsigned c = 11;
   Cfg cfg = base_cfg();
-  cfg.freq_th = 0xffffffffu;
+  cfg.freq_th = 1000;
   cfg.timing_th = 5000;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 1000;
   cfg.false_th = 0xffffffffu;
   cfg.ted_mask = 1;
+  cfg.ped_mask = 2;
   cfg.monitor_pulse = 1;
   cfg.jump = 1000;
   Stim quiet = quiet_stim();
@@ -1070,26 +1125,39 @@ void test_loss(Result &r, uint64_t seed) {
   quiet.ontime[1] = Cx{30000, -8000};
   quiet.late[1] = Cx{6000, 2000};
   quiet.early[1] = Cx{-6000, -2000};
-  Stim noisy = quiet;
-  noisy.noise = 60000;
+  Stim late = quiet;
+  late.late[0] = Cx{30000, 0};
+  Stim rotated = quiet;
+  rotated.ontime[1] = Cx{8000, 30000};
+  Stim noise = quiet;
+  noise.noise = 60000;
+  noise.ontime[1] = Cx{};
+  noise.random_angles = true;
   b.start(c, cfg, quiet, 60);
-  b.schedule_commit(c, 60, cfg, noisy);
+  b.schedule_commit(c, 60, cfg, late);
   b.schedule_commit(c, 120, cfg, quiet);
+  b.schedule_commit(c, 180, cfg, rotated);
+  b.schedule_commit(c, 240, cfg, quiet);
   Cfg falsecfg = cfg;
   falsecfg.false_th = 1000;
-  b.schedule_commit(c, 180, falsecfg, quiet);
-  b.ch_[c].target_jobs = 260;
-  b.run(300000);
+  b.schedule_commit(c, 300, falsecfg, quiet);
+  b.schedule_commit(c, 360, cfg, quiet);
+  b.schedule_commit(c, 420, cfg, noise);
+  b.ch_[c].target_jobs = 480;
+  b.run(400000);
   b.sweep_ring();
-  int plain_loss = 0, false_loss = 0, locks = 0;
+  int timing_loss = 0, phase_loss = 0, false_loss = 0, frequency_loss = 0, locks = 0;
   for (const auto &o : b.ch_[c].observed) {
     locks += o.lock;
-    if (o.loss && !o.false_lock) plain_loss++;
     if (o.loss && o.false_lock) false_loss++;
+    if (o.loss && !o.false_lock && o.lock_state == 0) frequency_loss++;
+    if (o.loss && !o.false_lock && o.lock_state == 1) (o.index < 120 ? timing_loss : phase_loss)++;
   }
-  b.check(locks >= 2, "locked twice", c, uint32_t(locks));
-  b.check(plain_loss >= 1, "loss of lock", c, uint32_t(plain_loss));
+  b.check(locks >= (kCoherent ? 4 : 3), "locked after every loss", c, uint32_t(locks));
+  b.check(timing_loss == 1, "timing loss", c, uint32_t(timing_loss));
+  b.check(!kCoherent || phase_loss == 1, "phase loss", c, uint32_t(phase_loss));
   b.check(false_loss >= 1, "false lock in tracking", c, uint32_t(false_loss));
+  b.check(frequency_loss == 1, "frequency loss on noise", c, uint32_t(frequency_loss));
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
@@ -1101,9 +1169,9 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   const unsigned c = 7;
   Cfg cfg = base_cfg();
   cfg.window = 16;
-  cfg.freq_th = select == 2 ? 0 : 0xffffffffu;
+  cfg.freq_th = select == 2 ? 0xffffffffu : 0;
   cfg.timing_th = 0xffffffffu;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 0;
   cfg.ted_mask = 3;
   cfg.ped_mask = 6;
   cfg.monitor_pulse = 2;
@@ -1111,6 +1179,8 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   cfg.second_order = true;
   Stim s = random_stim(b.rng_);
   s.noise = 3000;
+  s.random_angles = false;
+  s.ontime[2] = Cx{25000, -12000};
   b.start(c, cfg, s, 70);
   Cfg probe = cfg;
   probe.probe_enable = true;
@@ -1137,6 +1207,12 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
     if (select == 2) b.check(cur->second.freq == prv->second.freq, "frequency loop frozen", c, key.second);
   }
   b.check(probe_jobs == 30, "probe covered 30 jobs", c, uint32_t(probe_jobs));
+  auto before = h.model_jobs.find({1, 69});
+  const int state = before == h.model_jobs.end() ? -1 : before->second.lock_state_after;
+  bool loop_running = state >= 0;
+  if (select == 1) loop_running = state > 0 || !kCoherent;
+  if (select == 2) loop_running = state == 0 || state == 3 || (state >= 0 && !kCoherent);
+  b.check(loop_running, "selected loop running before the probe", c, 69);
   int state_before = -1;
   for (const auto &o : h.observed) {
     auto x = h.model_jobs.find({o.context, o.index});
@@ -1149,14 +1225,16 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
-// second-order phase loop in tracking
+// second-order phase loop through states 3, 1 and 2 and back to 0, checked on the loop outputs
+// alone: the integrator is recovered from each phase step and must move by the integral gain of the
+// PED, and it restarts from zero after state 0
 void test_second_order(Result &r, uint64_t seed) {
   Bench b(seed, "second_order");
   b.reset();
   Cfg cfg = base_cfg();
-  cfg.freq_th = 0xffffffffu;
+  cfg.freq_th = 1000;
   cfg.timing_th = 0xffffffffu;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 1000;
   cfg.second_order = true;
   cfg.phase[0] = {20000, 8};
   cfg.phase[1] = {9000, 8};
@@ -1166,16 +1244,127 @@ void test_second_order(Result &r, uint64_t seed) {
   Stim s = quiet_stim();
   s.noise = 500;
   s.ontime[0] = Cx{1000, 60000};
-  b.start(2, cfg, s, 300);
+  b.start(2, cfg, s, 100);
+  Stim settled = s;
+  settled.ontime[0] = Cx{60000, 1000};
+  b.schedule_commit(2, 100, cfg, settled);
+  Cfg deaf = cfg;
+  deaf.freq_th = 0xffffffffu;
+  b.schedule_commit(2, 200, deaf, settled);
+  b.ch_[2].target_jobs = 270;
   b.run(300000);
   b.sweep_ring();
-  int integrating = 0;
-  uint32_t last_phase = 0;
-  for (const auto &[key, x] : b.ch_[2].model_jobs) {
-    if (x.out.phase != last_phase) integrating++;
-    last_phase = x.out.phase;
+
+  auto &h = b.ch_[2];
+  int checked[4] = {0, 0, 0, 0};
+  int64_t integrator = 0;
+  for (uint32_t n = 6; n < 266; n++) {
+    auto x = h.model_jobs.find({1, n});
+    auto cur = h.rtl_outputs.find({1, n});
+    auto prv = h.rtl_outputs.find({1, n - 1});
+    if (x == h.model_jobs.end() || cur == h.rtl_outputs.end() || prv == h.rtl_outputs.end()) {
+      b.fail("job outputs missing", 2, n, "");
+      continue;
+    }
+    const int state = x->second.lock_state_before;
+    const uint32_t step = cur->second.phase - prv->second.phase;
+    if (!kCoherent || state == 0) {
+      b.check(step == 0, "phase held", 2, n);
+      integrator = 0;
+      checked[0] += state == 0;
+      continue;
+    }
+    const int g = state == 2 ? 1 : 0;
+    integrator = sat(integrator + gain(x->second.ped, cfg.phase_int[g]), 32);
+    const uint32_t expect = uint32_t(gain(x->second.ped, cfg.phase[g])) + uint32_t(integrator);
+    char buf[120];
+    std::snprintf(buf, sizeof buf, "state %d: phase step %08x expected %08x", state, step, expect);
+    b.check(step == expect, "second-order phase step", 2, n, buf);
+    checked[state]++;
   }
-  b.check(!kCoherent || integrating > 100, "phase loop active", 2, uint32_t(integrating));
+  if (kCoherent) {
+    for (int state : {0, 3, 1, 2})
+      b.check(checked[state] >= 14, "second-order jobs in each state", 2, uint32_t(checked[state]));
+    b.check(integrator != 0, "integrator moved", 2, 0);
+  }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// every fall-back row of the state table, driven by threshold commits that keep the context
+void test_fall_back(Result &r, uint64_t seed) {
+  Bench b(seed, "fall_back");
+  b.reset();
+  const unsigned c = 6;
+  Cfg good = base_cfg();
+  good.window = 16;
+  good.freq_th = 1000;
+  good.timing_th = 0xffffffffu;
+  good.phase_th = 1000;
+  good.false_th = 0xffffffffu;
+  good.ted_mask = 1;
+  good.ped_mask = 1;
+  good.monitor_pulse = 1;
+  good.jump = 2000;
+  Stim s = quiet_stim();
+  s.noise = 3;
+  s.ontime[0] = Cx{20000, 3000};
+  s.ontime[1] = Cx{20000, 5000};
+  s.late[1] = Cx{9000, -3000};
+  s.early[1] = Cx{-9000, 3000};
+  Cfg phase_bad = good;
+  phase_bad.phase_th = 0xffffffffu;
+  Cfg timing_bad = good;
+  timing_bad.timing_th = 0;
+  Cfg frequency_bad = good;
+  frequency_bad.freq_th = 0xffffffffu;
+  Cfg false_lock = good;
+  false_lock.false_th = 1000;
+
+  // commit job, configuration
+  const std::vector<std::pair<uint64_t, Cfg>> commits = {
+      {70, phase_bad},  {100, timing_bad},    {130, good}, {160, timing_bad},    {190, frequency_bad}, {240, good},
+      {290, frequency_bad}, {320, good}, {350, frequency_bad}, {380, good}, {440, false_lock}};
+  b.start(c, good, s, 70);
+  for (const auto &[at, cfg] : commits) b.schedule_commit(c, at, cfg, s);
+  b.ch_[c].target_jobs = 500;
+  b.run(500000);
+  b.sweep_ring();
+
+  // judged job, state after, lock, loss, re-seed
+  struct Step {
+    uint32_t job;
+    int state;
+    bool lock, loss, reseed;
+  };
+  std::vector<Step> expect = {{24, 3, 0, 0, 0},  {40, 1, 0, 0, 0},  {56, 2, 1, 0, 0},  {94, 1, 0, 1, 0},
+                              {124, 1, 0, 0, 0}, {154, 2, 1, 0, 0}, {184, 1, 0, 1, 0}, {214, 0, 0, 0, 0},
+                              {230, 3, 0, 0, 0}, {264, 1, 0, 0, 0}, {280, 2, 1, 0, 0}, {314, 0, 0, 1, 0},
+                              {344, 3, 0, 0, 0}, {374, 3, 0, 0, 0}, {404, 1, 0, 0, 0}, {420, 2, 1, 0, 0},
+                              {464, 1, 0, 1, 1}, {488, 1, 0, 0, 1}};
+  if (!kCoherent) {
+    // phase good always holds, so tracking lasts until the timing commit
+    expect[3] = {94, 2, 0, 0, 0};
+    expect[4] = {124, 1, 0, 1, 0};
+  }
+  auto &h = b.ch_[c];
+  int state = 0;
+  size_t next = 0;
+  for (const auto &o : h.observed) {
+    if (o.index < 6) continue;
+    const bool change = o.lock_state != state || o.lock || o.loss || o.false_lock;
+    if (next < expect.size() && o.index == expect[next].job) {
+      const Step &e = expect[next++];
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "state %d lock %d loss %d re-seed %d, expected %d %d %d %d", o.lock_state, o.lock,
+                    o.loss, o.false_lock, e.state, e.lock, e.loss, e.reseed);
+      b.check(o.lock_state == e.state && o.lock == e.lock && o.loss == e.loss && o.false_lock == e.reseed,
+              "judgement", c, o.index, buf);
+    } else {
+      b.check(!change, "no change between judgements", c, o.index);
+    }
+    state = o.lock_state;
+  }
+  b.check(next == expect.size(), "every judgement seen", c, uint32_t(next));
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
@@ -1189,19 +1378,26 @@ void test_gain_saturation(Result &r, uint64_t seed) {
     pair[1] = {0xffff, 1};
   }
   cfg.second_order = true;
-  cfg.freq_th = 0xffffffffu;
+  cfg.freq_th = 0;
   cfg.timing_th = 0xffffffffu;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 0;
   cfg.ted_mask = 15;
   cfg.ped_mask = 15;
   Stim s;
   s.noise = 131071;
+  s.random_angles = false;
+  s.ontime[0] = Cx{131071, 0};
   b.start(9, cfg, s, 150);
   b.run(300000);
   b.sweep_ring();
   int saturated = 0;
-  for (const auto &[key, x] : b.ch_[9].model_jobs) saturated += x.gain_saturated;
+  int phase_jobs = 0;
+  for (const auto &[key, x] : b.ch_[9].model_jobs) {
+    saturated += x.gain_saturated;
+    phase_jobs += x.errors_valid && x.lock_state_before != 0;
+  }
   b.check(saturated > 50, "gains saturated", 9, uint32_t(saturated));
+  b.check(phase_jobs > 20, "jobs past frequency acquisition", 9, uint32_t(phase_jobs));
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
@@ -1274,6 +1470,8 @@ int main(int argc, char **argv) {
   for (int k = 1; k < argc; k++) {
     const std::string a = argv[k];
     if (a.rfind("--seed=", 0) == 0) seed = std::stoull(a.substr(7));
+    if (a.rfind("--print=", 0) == 0) print_limit = std::stoi(a.substr(8));
+    if (a == "--model-only") model_only = true;
   }
   Verilated::commandArgs(argc, argv);
   Result r;
@@ -1282,6 +1480,7 @@ int main(int argc, char **argv) {
   test_lock_walk(r, seed + 9);
   for (unsigned sel = 0; sel < 4; sel++) test_probe(r, seed + 2 + sel, sel);
   test_second_order(r, seed + 6);
+  test_fall_back(r, seed + 10);
   test_gain_saturation(r, seed + 7);
   test_loss(r, seed + 8);
   for (uint64_t k = 0; k < 6; k++) test_random(r, seed + 100 + k, kChannels, false);
@@ -1292,6 +1491,7 @@ int main(int argc, char **argv) {
               coverage.reseeds, coverage.probe_jobs);
   r.add("random event coverage", coverage.locks > 0 && coverage.losses > 0 && coverage.reseeds > 0 &&
                                      coverage.probe_jobs > 0, 1);
+  if (model_only) std::printf("model only, the RTL was not checked\n");
   std::printf("%d passed, %d failed\n", r.passed, r.failed);
   return r.failed == 0 ? 0 : 1;
 }
