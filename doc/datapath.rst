@@ -325,7 +325,7 @@ decisions are right. It is used in both builds.
 
    vi    = rnd(Qi*yi + Qq*yq, 16)
    vq    = rnd(Qi*yq - Qq*yi, 16)
-   c_ref = sat(vi - |vq|, 24)
+   c_ref = sat(vi - ((K * |vq|) >>> 3), 24)
 
 The phase coherence ``c_phase`` compares the in-phase and quadrature parts
 of the decision-directed correlation on the PED pulses. It is positive while
@@ -336,10 +336,18 @@ noncoherent build it is zero.
 
    ci      = sum over p in PED mask of proj(ontime_p, A_p)
    cq      = sum over p in PED mask of proj(ontime_p, (A_p + 4) mod 16)
-   c_phase = |ci| - |cq|
+   c_phase = sat(|ci| - ((K * |cq|) >>> 3), 24)
 
-``ci`` and ``cq`` are exact 21-bit sums and ``c_phase`` is a 22-bit value.
-Jobs ``n < 6`` form neither value.
+``ci`` and ``cq`` are exact 21-bit sums. Jobs ``n < 6`` form neither value.
+
+``K`` is the coherence weight of the profile (header bits 16:12, unsigned
+with 3 fraction bits). The best path of a trellis whose branches from one
+state are ``2 pi h`` apart re-aligns with the received phase every symbol,
+so on noise its phase error is spread over only ``+-pi h`` and the plain
+difference of magnitudes is biased positive. Weighting the quadrature part
+by ``cot(pi h / 2)`` removes that bias. The generator writes ``K = 8``
+(1.0) for ``h = 1/2`` and ``K = 20`` (2.5, just above ``cot(pi/8) = 2.414``)
+for ``h = 1/4``.
 
 Lock monitor
 ------------
@@ -375,34 +383,40 @@ false lock        ``|Sm| >= false_threshold`` and timing good
 ================  ===========================================================
 
 The first row of the following table that matches the state and the
-conditions decides the result.
+conditions decides the result. A window that shows false lock re-seeds the
+timing in every state.
 
 =========  ========================================  =========================
 state      condition                                 result
 =========  ========================================  =========================
 0          any                                       state 3
+3          false lock                                re-seed, state 3
 3          frequency good                            state 1
 1          false lock                                re-seed, state 1
 1          not frequency good                        state 0
 1          timing good and phase good                state 2, lock event
+1          not phase good                            state 3
 2          false lock                                re-seed, loss event,
                                                      state 1
 2          not frequency good                        loss event, state 0
 2          not timing good or not phase good         loss event, state 1
 =========  ========================================  =========================
 
-Any other combination leaves the state unchanged. State 0 therefore lasts
+Any other combination leaves the state unchanged. A channel in state 1
+whose phase loop has not pulled in returns to state 3, so the FDD refines
+the estimate again before it is held. State 0 therefore lasts
 exactly one window, and state 3 lasts until a window is frequency good. No
 window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
 decisions and hence on the carrier phase, which no loop tracks in that state.
 A re-seed adds the
 re-seed jump to the timing output of job ``n``, counts a false lock and sets
-the hold-off to 8. The jump is applied by the front end of job ``n + 3``,
-and the first symbol it moves is ``n + 3``, whose TED error is formed by job
-``n + 9``. The hold-off therefore covers jobs ``n + 1`` to ``n + 8`` and the
-next window starts with job ``n + 9``. The window length must be at least
-16, which exceeds this delay. Re-seeds happen only in states 1 and 2, at most
-once every ``W + 8`` jobs.
+the hold-off to 9. The jump is applied by the front end of job ``n + 3``.
+The early output of symbol ``n + 3`` still reads the filter-line sample
+``4n + 11`` from before the jump, so the first symbol that the jump moves
+entirely is ``n + 4``, whose errors are formed by job ``n + 10``. The
+hold-off therefore covers jobs ``n + 1`` to ``n + 9`` and the next window
+starts with job ``n + 10``. The window length must be at least 16, which
+exceeds this delay. Re-seeds happen at most once every ``W + 9`` jobs.
 
 Because every transition happens at the end of a window, a loss of lock that
 lasts from job ``n`` onward is reported by the end of the second window that
@@ -436,9 +450,9 @@ no update and outputs ``delta = 0``.
 
    delta(n) = clamp(gain_timing(e_ted), -65536, 65536) + (reseed ? jump : 0)
    nu(n)    = nu(n-1) + gain_freq(e_fdd)                       mod 2^32
-   first order:   theta(n) = theta(n-1) + gain_phase(e_ped)    mod 2^32
    second order:  I(n)     = sat(I(n-1) + gain_phase_int(e_ped), 32)
-                  theta(n) = theta(n-1) + gain_phase(e_ped) + I(n)  mod 2^32
+   first order:   I(n)     = I(n-1)
+   both:          theta(n) = theta(n-1) + gain_phase(e_ped) + I(n)  mod 2^32
 
 The frequency loop updates only in lock states 0 and 3 in the coherent build
 (the FDD estimate is held once frequency lock is declared) and in every state
@@ -447,8 +461,14 @@ and only in the coherent build, so its integrator absorbs the residual that
 the FDD leaves before the estimate is held. Every job whose lock state ``L``
 is 0 clears the integrator (``I(n) = 0``) and holds ``theta``, so that a
 channel falling back to frequency acquisition does not carry a stale
-frequency residual into the next pull-in. A loop selected by a running probe makes no
-update, and a frozen timing loop outputs ``delta = 0``.
+frequency residual into the next pull-in. The phase loop is second order in
+states 3 and 1. In state 2 it is second order when ``phase_second_order``
+is set, and otherwise first order, which holds the integrator but still adds
+it every job, so the residual that it absorbed during acquisition stays
+removed. A loop selected by a running probe makes no update, and a frozen
+timing loop outputs ``delta = 0``. A probe of the FDD also freezes the phase
+loop, because the phase loop would otherwise absorb the frequency offset
+that the probe measures.
 
 The outputs ``(delta(n), nu(n), theta(n))`` are applied by the front end of
 job ``n + 3``. For jobs ``n < 3`` the front end uses ``delta = 0``,

@@ -138,13 +138,13 @@ offset    name                  access  reset       description
 0x2C      ``GAIN_PHINT_TRK``    RW      0           integral phase gain
 0x30      ``LOCK_WINDOW``       RW      64          window length, symbols,
                                                     bits 15:0
-0x34      ``FREQ_THRESHOLD``    RW      0           reference coherence sum
+0x34      ``FREQ_THRESHOLD``    RW      0xFFFFFFFF  reference coherence sum
                                                     at or above it is
                                                     frequency good, unsigned
 0x38      ``TIMING_THRESHOLD``  RW      0           TED sum magnitude below
                                                     it is timing good,
                                                     unsigned
-0x3C      ``PHASE_THRESHOLD``   RW      0           phase coherence sum at or
+0x3C      ``PHASE_THRESHOLD``   RW      0xFFFFFFFF  phase coherence sum at or
                                                     above it is phase good,
                                                     unsigned
 0x40      ``FALSE_THRESHOLD``   RW      0xFFFFFFFF  monitor TED sum magnitude
@@ -212,7 +212,8 @@ Profile memory
 offset             access  description
 =================  ======  ===================================================
 0x000              RW      header: bits 1:0 bits per symbol, bits 6:2 number
-                           of states (1 to 16), bits 11:8 tilt step
+                           of states (1 to 16), bits 11:8 tilt step, bits
+                           16:12 coherence weight (3 fraction bits)
 0x004 to 0x0A3     RW      taps, two per word: tap ``t`` of pulse ``p`` at
                            word ``1 + 10p + t/2``, even ``t`` in bits 15:0
 0x100 to 0x1FC     RW      branch table, entry ``(e, j)`` at word
@@ -290,4 +291,15 @@ counter increment and                   the counter is cleared
 ``CMD.clear_counters`` in one cycle
 soft reset after a commit has started   the commit completes first, then the
 its flush or admission                  soft reset
+commit while a probe runs               a commit with ``PROBE.enable`` set
+                                        restarts the probe with the new
+                                        configuration and clears its sum; a
+                                        commit without it lets the probe run
+                                        on
+soft reset while a probe runs           the probe ends without a probe-done
+                                        event and its sum reads zero
+probe with ``PROBE.length`` zero        completes at the commit with a sum of
+                                        zero and raises probe done
+PED probe in the noncoherent build      adds zeros, because that build forms
+                                        no PED error
 ======================================  =======================================
