@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added
-cases 12 to 14. Each row gives the failing case, its severity, the fix now in
+cases 12 to 14. The redesign of acquisition and lock detection was reviewed
+the same way before its RTL was written, which added cases 15 to 22. Each row gives the failing case, its severity, the fix now in
 the specification, and the test or run that covers it. The status of each
 covering test in the current tree is listed in the README.
 
@@ -133,4 +134,66 @@ covering test in the current tree is listed in the README.
      - medium
      - The hold-off after a re-seed in job n covers jobs n + 1 to n + 8, and
        the window is at least 16 symbols.
+     - ``unit-loops`` re-seed hold-off
+   * - 15
+     - On quaternary 2RC (h = 1/4) the best path re-aligns with the received
+       phase every symbol, so the unweighted coherence statistics average
+       about 45 % of their locked value on noise and on a slipping carrier. A
+       noise-only channel could reach tracking and a slipping one would never
+       report loss.
+     - high
+     - The quadrature parts of both statistics are weighted by the profile's
+       coherence weight, about cot(pi h / 2).
+     - ``unit-loops`` weighted statistics, ``test-top`` ``noise_only`` and the
+       quaternary runs
+   * - 16
+     - A first-order phase loop with the FDD held keeps a static error equal
+       to the residual frequency over its gain. At the tracking gain it
+       reaches 45 degrees, so lock and loss alternate, or a channel stays in
+       state 1 for ever with a good reference coherence.
+     - high
+     - The phase loop is second order during acquisition. In tracking a first-
+       order loop holds its integrator but keeps adding it, and state 1
+       returns to state 3 when the phase is not good.
+     - ``unit-loops`` lock walk, ``test-top`` ``acquire_12db``, ``target-
+       acquisition``
+   * - 17
+     - A 3RC channel that settles at the false TED crossing in state 0 or 3
+       was never re-seeded, because only states 1 and 2 could re-seed.
+     - high
+     - False lock re-seeds in every state.
+     - ``unit-loops`` false lock in state 3, ``target-false-lock-rtl``
+   * - 18
+     - State 0 runs the FDD at its acquisition gain for exactly one window.
+       With a window of 64 symbols a quarter-symbol-rate offset leaves about
+       0.07 of the symbol rate for the tracking gain.
+     - medium
+     - The acquisition section states the shortest window for which state 0
+       converges, and the loop files use longer windows.
+     - ``target-acquisition``
+   * - 19
+     - With the coherence thresholds at their reset value of zero an all-zero
+       input reaches tracking after three windows.
+     - medium
+     - Both coherence thresholds reset to 0xFFFFFFFF, so a channel enabled
+       with reset thresholds never locks.
+     - ``unit-apb-regs`` reset values
+   * - 20
+     - An FDD probe on a channel past state 0 measured a closed loop, because
+       the phase loop absorbed the offset the probe applies.
+     - medium
+     - A probe of the FDD also freezes the phase loop.
+     - ``target-scurves`` FDD probe
+   * - 21
+     - A commit or soft reset while a probe runs, a probe length of zero and a
+       PED probe in the noncoherent build were unspecified.
+     - medium
+     - Each has its outcome in the interface specification.
+     - ``unit-apb-regs`` and ``unit-loops`` probe cases
+   * - 22
+     - The early output of the symbol first moved by a re-seed still read one
+       sample from before the jump, but its errors were judged in the next
+       window.
+     - low
+     - The hold-off after a re-seed is 9 jobs.
      - ``unit-loops`` re-seed hold-off
