@@ -98,13 +98,15 @@ int64_t loop_gain(int64_t error, uint32_t gain_register) {
   return sat(rnd(error * mantissa, shift), 32);
 }
 
-int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq) {
+int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq, unsigned weight) {
   const int64_t vi = rnd(reference.i * yi + reference.q * yq, 16);
   const int64_t vq = rnd(reference.i * yq - reference.q * yi, 16);
-  return sat(vi - std::abs(vq), 24);
+  return sat(vi - ((int64_t(weight) * std::abs(vq)) >> 3), 24);
 }
 
-int64_t phase_coherence(int64_t ci, int64_t cq) { return std::abs(ci) - std::abs(cq); }
+int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight) {
+  return sat(std::abs(ci) - ((int64_t(weight) * std::abs(cq)) >> 3), 24);
+}
 
 // thresholds are unsigned, so a negative sum is never at or above one
 LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config) {
@@ -125,7 +127,11 @@ Judgement judge(unsigned state, const LockConditions &c) {
       j.state = 3;
       break;
     case 3:
-      if (c.frequency_good) j.state = 1;
+      if (c.false_lock) {
+        j.reseed = true;
+      } else if (c.frequency_good) {
+        j.state = 1;
+      }
       break;
     case 1:
       if (c.false_lock) {
@@ -135,6 +141,8 @@ Judgement judge(unsigned state, const LockConditions &c) {
       } else if (c.timing_good && c.phase_good) {
         j.state = 2;
         j.lock = true;
+      } else if (!c.phase_good) {
+        j.state = 3;
       }
       break;
     case 2:
@@ -186,6 +194,8 @@ std::string Profile::check() const {
 Config::Config() {
   reg[REG_SPS] = 0x4000;
   reg[REG_LOCK_WINDOW] = 64;
+  reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  reg[REG_PHASE_THRESHOLD] = 0xFFFFFFFFu;
   reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
 }
 
@@ -419,7 +429,8 @@ Errors ChannelModel::detectors(const FilterOutputs &fresh) {
   const int64_t yi = proj(prev.ontime[m].i, prev.ontime[m].q, am);
   const int64_t yq = proj(prev.ontime[m].i, prev.ontime[m].q, (am + 4) & 15);
   err.monitor = sat(rnd(monitor_ref_.i * mdyi + monitor_ref_.q * mdyq, 16), 24);
-  err.c_ref = reference_coherence(monitor_ref_, yi, yq);
+  const unsigned weight = profile_.coherence_weight();
+  err.c_ref = reference_coherence(monitor_ref_, yi, yq, weight);
   if (coherent_) {
     int64_t ci = 0, cq = 0;
     for (unsigned p = 0; p < 4; ++p)
@@ -427,7 +438,7 @@ Errors ChannelModel::detectors(const FilterOutputs &fresh) {
         ci += proj(prev.ontime[p].i, prev.ontime[p].q, depth_one_[p]);
         cq += proj(prev.ontime[p].i, prev.ontime[p].q, (depth_one_[p] + 4) & 15);
       }
-    err.c_phase = phase_coherence(ci, cq);
+    err.c_phase = phase_coherence(ci, cq, weight);
   }
   monitor_ref_ = {sat(monitor_ref_.i + rnd(yi - monitor_ref_.i, 3), 20),
                   sat(monitor_ref_.q + rnd(yq - monitor_ref_.q, 3), 20)};
@@ -458,7 +469,7 @@ bool ChannelModel::monitor(const Errors &errors, bool valid, JobTrace &job_trace
   losses_ += result.loss;
   if (result.reseed) {
     ++false_locks_;
-    holdoff_ = 8;
+    holdoff_ = 9;
   }
   return result.reseed;
 }
@@ -475,7 +486,7 @@ LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid,
     return loop_gain(e, config_.reg[tracking ? acquire_reg + 1 : acquire_reg]);
   };
   const bool probing = probe_running_;
-  const unsigned probe = config_.probe_select();
+  const unsigned probe = probe_select_;
 
   if (!(probing && probe == 0)) {
     out.delta = clamp(gain(REG_GAIN_TIMING_ACQ, errors.ted), -65536, 65536);
@@ -483,14 +494,12 @@ LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid,
   }
   if ((!coherent_ || lock == 0 || lock == 3) && !(probing && probe == 2))
     nu_ = uint32_t(uint64_t(nu_) + uint64_t(gain(REG_GAIN_FREQ_ACQ, errors.fdd)));
-  if (coherent_ && lock != 0 && !(probing && probe == 1)) {
-    const int64_t proportional = gain(REG_GAIN_PHASE_ACQ, errors.ped);
-    if (config_.second_order()) {
+
+  // the phase loop is second order in states 3 and 1, and first order in state 2 holds the integrator
+  if (coherent_ && lock != 0 && !(probing && (probe == 1 || probe == 2))) {
+    if (lock != 2 || config_.second_order())
       integrator_ = sat(integrator_ + gain(REG_GAIN_PHINT_ACQ, errors.ped), 32);
-      theta_ = uint32_t(uint64_t(theta_) + uint64_t(proportional) + uint64_t(integrator_));
-    } else {
-      theta_ = uint32_t(uint64_t(theta_) + uint64_t(proportional));
-    }
+    theta_ = uint32_t(uint64_t(theta_) + uint64_t(gain(REG_GAIN_PHASE_ACQ, errors.ped)) + uint64_t(integrator_));
   }
   out.nu = nu_;
   out.theta = theta_;
@@ -517,11 +526,13 @@ void ChannelModel::flush() {
 }
 
 void ChannelModel::start_probe() {
+  probe_select_ = config_.probe_select();
+  probe_length_ = config_.probe_length();
   probe_running_ = true;
   probe_done_ = false;
   probe_sum_ = 0;
   probe_added_ = 0;
-  if (config_.probe_length() == 0) {
+  if (probe_length_ == 0) {
     probe_running_ = false;
     probe_done_ = true;
   }
@@ -597,8 +608,8 @@ bool ChannelModel::step() {
   loop_out_.push_back(out);
   if (probing && valid) {
     const int64_t selected[4] = {errors.ted, errors.ped, errors.fdd, errors.monitor};
-    probe_sum_ = wrap(probe_sum_ + selected[config_.probe_select()], 48);
-    if (++probe_added_ >= config_.probe_length()) {
+    probe_sum_ = wrap(probe_sum_ + selected[probe_select_], 48);
+    if (++probe_added_ >= probe_length_) {
       probe_running_ = false;
       probe_done_ = true;
     }

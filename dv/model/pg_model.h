@@ -41,6 +41,7 @@ struct Profile {
   unsigned bps() const { return words[0] & 3; }
   unsigned states() const { return (words[0] >> 2) & 31; }
   unsigned tilt_step() const { return (words[0] >> 8) & 15; }
+  unsigned coherence_weight() const { return (words[0] >> 12) & 31; }
   int16_t tap(unsigned pulse, unsigned t) const;
   Branch branch(unsigned end_state, unsigned predecessor) const;
   void write(uint32_t byte_offset, uint32_t data);
@@ -147,8 +148,8 @@ struct Judgement {
   bool reseed = false;
 };
 
-int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq);
-int64_t phase_coherence(int64_t ci, int64_t cq);
+int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq, unsigned weight);
+int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight);
 LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config);
 Judgement judge(unsigned state, const LockConditions &conditions);
 
@@ -279,6 +280,8 @@ class ChannelModel {
   bool probe_done_ = false;
   int64_t probe_sum_ = 0;
   unsigned probe_added_ = 0;
+  unsigned probe_select_ = 0;
+  unsigned probe_length_ = 0;
 
   uint64_t slips_ = 0, locks_ = 0, losses_ = 0, false_locks_ = 0;
   bool spread_violation_ = false;

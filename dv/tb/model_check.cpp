@@ -30,7 +30,7 @@ uint32_t branch_word(unsigned start, unsigned symbol, unsigned angle0, unsigned 
 // two states, one bit per symbol, pulse 0 a single tap of one half
 Profile two_state_profile(unsigned tilt_step, const unsigned (&entries)[4][3]) {
   Profile profile;
-  profile.words[0] = 1 | (2 << 2) | (tilt_step << 8);
+  profile.words[0] = 1 | (2 << 2) | (tilt_step << 8) | (8 << 12);
   profile.words[1] = 16384;
   for (unsigned e = 0; e < 2; ++e)
     for (unsigned j = 0; j < 2; ++j) {
@@ -321,26 +321,38 @@ void check_noncoherent() {
 }
 
 void check_lock_statistics() {
-  expect("c_ref aligned", reference_coherence({625, 188}, 5000, 1500), 52);
-  expect("c_ref converging", reference_coherence({1172, 352}, 5000, 1500), 97);
-  expect("c_ref quadrature", reference_coherence({0, 1000}, 1000, 0), -15);
-  expect("c_ref opposite", reference_coherence({-4000, 0}, 4000, 0), -244);
-  expect("c_ref rounds half up", reference_coherence({1, 0}, 32768, 0), 1);
-  expect("c_ref negative half", reference_coherence({1, 0}, -32768, 0), 0);
-  expect("c_ref rounds before magnitude", reference_coherence({0, -1}, 32768, 0), -1);
-  expect("c_ref negative vq half", reference_coherence({0, 1}, 32768, 0), 0);
+  expect("c_ref aligned", reference_coherence({625, 188}, 5000, 1500, 8), 52);
+  expect("c_ref converging", reference_coherence({1172, 352}, 5000, 1500, 8), 97);
+  expect("c_ref quadrature", reference_coherence({0, 1000}, 1000, 0, 8), -15);
+  expect("c_ref opposite", reference_coherence({-4000, 0}, 4000, 0, 8), -244);
+  expect("c_ref rounds half up", reference_coherence({1, 0}, 32768, 0, 8), 1);
+  expect("c_ref negative half", reference_coherence({1, 0}, -32768, 0, 8), 0);
+  expect("c_ref rounds before magnitude", reference_coherence({0, -1}, 32768, 0, 8), -1);
+  expect("c_ref negative vq half", reference_coherence({0, 1}, 32768, 0, 8), 0);
 
   // saturation needs projections wider than the 19 bits of the datapath, so only the function sees it
-  expect("c_ref saturates low", reference_coherence({-524288, -524288}, 1048576, -1048576), -8388608);
-  expect("c_ref saturates high", reference_coherence({524287, 524287}, 2097152, 2097152), 8388607);
+  expect("c_ref saturates low", reference_coherence({-524288, -524288}, 1048576, -1048576, 8), -8388608);
+  expect("c_ref saturates high", reference_coherence({524287, 524287}, 2097152, 2097152, 8), 8388607);
 
-  expect("c_phase in phase", phase_coherence(5000, 1500), 3500);
-  expect("c_phase quadrature", phase_coherence(1500, -5000), -3500);
-  expect("c_phase negative ci", phase_coherence(-5000, 1500), 3500);
-  expect("c_phase both negative", phase_coherence(-1500, -5000), -3500);
-  expect("c_phase largest", phase_coherence(-1048576, 0), 1048576);
-  expect("c_phase smallest", phase_coherence(0, -1048576), -1048576);
-  expect("c_phase extremes", phase_coherence(1048575, -1048576), -1);
+  expect("c_phase in phase", phase_coherence(5000, 1500, 8), 3500);
+  expect("c_phase quadrature", phase_coherence(1500, -5000, 8), -3500);
+  expect("c_phase negative ci", phase_coherence(-5000, 1500, 8), 3500);
+  expect("c_phase both negative", phase_coherence(-1500, -5000, 8), -3500);
+  expect("c_phase largest", phase_coherence(-1048576, 0, 8), 1048576);
+  expect("c_phase smallest", phase_coherence(0, -1048576, 8), -1048576);
+  expect("c_phase extremes", phase_coherence(1048575, -1048576, 8), -1);
+
+  // weights other than one
+  expect("c_ref weight 2.5", reference_coherence({0, 1000}, 1000, 0, 20), -37);
+  expect("c_ref weight 0", reference_coherence({0, 1000}, 1000, 0, 0), 0);
+  expect("c_ref weight 2.5 truncates", reference_coherence({0, -1}, 32768, 0, 20), -2);
+  expect("c_phase weight 2.5", phase_coherence(5000, 1500, 20), 1250);
+  expect("c_phase weight truncates", phase_coherence(1000, 3, 20), 993);
+  expect("c_phase weight truncates negative cq", phase_coherence(1000, -3, 20), 993);
+  expect("c_phase largest weight", phase_coherence(0, 1048576, 31), -4063232);
+  expect("c_phase weight 0", phase_coherence(-7, 1048576, 0), 7);
+  expect("c_phase saturates low", phase_coherence(0, 4194304, 31), -8388608);
+  expect("c_phase saturates high", phase_coherence(-16777216, 0, 8), 8388607);
 
   // one tap of one half on constant input gives on-time outputs (5000, 1500) along angle 0
   const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
@@ -430,15 +442,17 @@ void check_state_table() {
   };
   const Row rows[] = {
       {"0 frequency good", 0, true, true, true, false, 3, false, false, false},
-      {"0 frequency bad", 0, false, false, false, true, 3, false, false, false},
+      {"0 false lock", 0, false, true, false, true, 3, false, false, false},
+      {"3 false lock", 3, true, true, true, true, 3, false, false, true},
       {"3 frequency good", 3, true, false, false, false, 1, false, false, false},
-      {"3 frequency bad", 3, false, true, true, true, 3, false, false, false},
+      {"3 frequency bad", 3, false, true, true, false, 3, false, false, false},
       {"1 false lock before frequency", 1, false, true, true, true, 1, false, false, true},
       {"1 false lock", 1, true, true, true, true, 1, false, false, true},
       {"1 frequency bad", 1, false, true, true, false, 0, false, false, false},
       {"1 lock", 1, true, true, true, false, 2, true, false, false},
       {"1 timing bad", 1, true, false, true, false, 1, false, false, false},
-      {"1 phase bad", 1, true, true, false, false, 1, false, false, false},
+      {"1 phase bad", 1, true, true, false, false, 3, false, false, false},
+      {"1 timing and phase bad", 1, true, false, false, false, 3, false, false, false},
       {"2 false lock before frequency", 2, false, true, true, true, 1, false, true, true},
       {"2 false lock", 2, true, true, true, true, 1, false, true, true},
       {"2 frequency bad", 2, false, false, false, false, 0, false, true, false},
@@ -489,9 +503,10 @@ void check_lock_monitor() {
   strict.reg[REG_PHASE_THRESHOLD] = 16 * 3500 + 1;
   ChannelModel waiting(true, strict, two_state_profile(0, entries));
   waiting.set_trace(true);
-  feed_constant(waiting, 4 * 70, 20000, 6000);
+  feed_constant(waiting, 4 * 100, 20000, 6000);
   waiting.run();
-  expect("phase not good holds state 1", waiting.trace()[60].lock_state, 1);
+  expect("phase not good returns to state 3", waiting.trace()[57].lock_state, 3);
+  expect("state 1 again at job 73", waiting.trace()[73].lock_state, 1);
   expect("no lock without phase", waiting.locks(), 0);
   ChannelModel ignoring(false, strict, two_state_profile(0, entries));
   ignoring.set_trace(true);
@@ -526,25 +541,28 @@ void check_lock_monitor() {
   expect("state 3 holds", lt[150].lock_state, 3);
   expect("judged in state 3 at job 146", lt[146].judged, 1);
 
+  // false lock from the first window of state 3, every W + 9 jobs
   config.reg[REG_FALSE_THRESHOLD] = 0;
   config.reg[REG_RESEED_JUMP] = 131072;
   ChannelModel reseeding(true, config, two_state_profile(0, entries));
   reseeding.set_trace(true);
-  feed_constant(reseeding, 4 * 90, 20000, 6000);
+  feed_constant(reseeding, 4 * 100, 20000, 6000);
   reseeding.run();
   const auto &rt = reseeding.trace();
-  expect("reseed at job 56", rt[56].reseed, 1);
-  expect("reseed delta", rt[56].loop.delta, 131072);
-  expect("jump applied by job 59", rt[59].position - rt[58].position, 4 * 65536 + 131072);
-  expect("half symbol is no slip", rt[59].slip, 0);
-  expect("next reseed after hold-off", rt[80].reseed, 1);
-  expect("no reseed before", rt[79].reseed, 0);
-  expect("one symbol of drift slips", rt[83].slip, 1);
-  expect("tau back in the middle", rt[83].tau, 0);
+  expect("no re-seed in state 0", rt[24].reseed, 0);
+  expect("reseed at job 40", rt[40].reseed, 1);
+  expect("reseed delta", rt[40].loop.delta, 131072);
+  expect("jump applied by job 43", rt[43].position - rt[42].position, 4 * 65536 + 131072);
+  expect("half symbol is no slip", rt[43].slip, 0);
+  expect("no window in the hold-off", rt[49].judged, 0);
+  expect("next reseed after hold-off of 9", rt[65].reseed, 1);
+  expect("no reseed before", rt[64].reseed, 0);
+  expect("one symbol of drift slips", rt[68].slip, 1);
+  expect("tau back in the middle", rt[68].tau, 0);
+  expect("third reseed", rt[90].reseed, 1);
   expect("slips", reseeding.slips(), 1);
-  expect("false locks", reseeding.false_locks(), 2);
-  expect("stays in state 1", rt[85].lock_state, 1);
-  expect("no re-seed in state 0 or 3", rt[24].reseed + rt[40].reseed, 0);
+  expect("false locks", reseeding.false_locks(), 3);
+  expect("stays in state 3", rt[95].lock_state, 3);
 
   // probe freezes the monitor and counts its errors
   config.reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
@@ -600,13 +618,12 @@ void check_loops() {
   config.reg[REG_LOCK_WINDOW] = 16;
   config.reg[REG_FREQ_THRESHOLD] = 0;
   config.reg[REG_TIMING_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[REG_PHASE_THRESHOLD] = 0;
+  config.reg[REG_GAIN_PHINT_ACQ] = 11 | (1 << 16);
+  config.reg[REG_GAIN_PHINT_TRK] = 13 | (2 << 16);
   for (bool second_order : {false, true}) {
     Config loop_config = config;
-    if (second_order) {
-      loop_config.reg[REG_CTRL] |= 1u << 20;
-      loop_config.reg[REG_GAIN_PHINT_ACQ] = 11 | (1 << 16);
-      loop_config.reg[REG_GAIN_PHINT_TRK] = 13 | (2 << 16);
-    }
+    if (second_order) loop_config.reg[REG_CTRL] |= 1u << 20;
     const std::string name = second_order ? "second order" : "first order";
     ChannelModel refining(true, loop_config, two_state_profile(0, entries));
     refining.set_trace(true);
@@ -631,7 +648,7 @@ void check_loops() {
       if (lock == 3) nu += uint32_t(2 * rt[n].errors.fdd);
       if (lock != 0) {
         const int64_t proportional = lock == 2 ? 7 * ped : 3 * ped;
-        if (second_order) integrator += lock == 2 ? rnd(13 * ped, 2) : rnd(11 * ped, 1);
+        if (lock != 2 || second_order) integrator += lock == 2 ? rnd(13 * ped, 2) : rnd(11 * ped, 1);
         theta += uint32_t(proportional + integrator);
       }
       ok &= rt[n].loop.nu == nu;
@@ -643,15 +660,63 @@ void check_loops() {
     expect(name + " refinement reached", rt[30].lock_state, 3);
     expect(name + " acquisition reached", rt[45].lock_state, 1);
     expect_true(name + " phase moved in state 3", rt[40].loop.theta != rt[24].loop.theta);
-    expect_true(name + " integrator not trivial", !second_order || integrator != 0);
+    expect_true(name + " integrator not trivial", integrator != 0);
     expect(name + " fall back to state 0 at job 95", rt[95].lock_state, 0);
     expect(name + " state 0 holds the phase", rt[110].loop.theta, rt[94].loop.theta);
     expect(name + " state 3 again at job 111", rt[111].lock_state, 3);
     const int64_t ped = rt[111].errors.ped;
-    const int64_t restart = second_order ? rnd(11 * ped, 1) : 0;
     expect(name + " integrator restarts from zero", uint32_t(rt[111].loop.theta - rt[110].loop.theta),
-           uint32_t(3 * ped + restart));
+           uint32_t(3 * ped + rnd(11 * ped, 1)));
   }
+}
+
+void check_probe_freeze() {
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 16;
+  config.reg[REG_CTRL] |= 1u << 20;
+  config.reg[REG_GAIN_FREQ_ACQ] = 1;
+  config.reg[REG_GAIN_FREQ_TRK] = 1;
+  config.reg[REG_GAIN_PHASE_ACQ] = 3;
+  config.reg[REG_GAIN_PHINT_ACQ] = 1;
+  config.reg[REG_GAIN_TIMING_ACQ] = 1;
+  config.reg[REG_GAIN_TIMING_TRK] = 1;
+  ChannelModel model(true, config, two_state_profile(0, entries));
+  model.set_trace(true);
+  std::mt19937 random(5);
+  for (unsigned k = 0; k < 4 * 160; ++k) model.push(int16_t(random() % 4000 + 8000), int16_t(random() % 4000 - 2000));
+  while (model.jobs() < 30) model.step();
+
+  // an FDD probe in state 3 holds the frequency and the phase
+  Config probe = config;
+  probe.reg[REG_PROBE] = 1 | (2 << 1) | (20 << 16);
+  model.commit(probe);
+  while (model.jobs() < 80) model.step();
+
+  // a commit without the enable lets a running probe finish its own length
+  probe.reg[REG_PROBE] = 1 | (0 << 1) | (30 << 16);
+  model.commit(probe);
+  while (model.jobs() < 90) model.step();
+  Config plain = config;
+  plain.reg[REG_PROBE] = 0;
+  model.commit(plain);
+  while (model.jobs() < 100) model.step();
+  expect("probe runs on after a plain commit", model.probe_running(), 1);
+  model.run();
+  const auto &trace = model.trace();
+  expect("state 3 during the FDD probe", trace[30].lock_state, 3);
+  bool held = true;
+  for (unsigned n = 30; n < 50; ++n) held &= trace[n].loop.nu == trace[29].loop.nu && trace[n].loop.theta == trace[29].loop.theta;
+  expect_true("FDD probe holds frequency and phase", held);
+  expect_true("phase moves after the probe", trace[55].loop.theta != trace[49].loop.theta);
+  int64_t sum = 0;
+  for (unsigned n = 80; n < 110; ++n) sum += trace[n].errors.ted;
+  expect("probe done at its own length", model.probe_done(), 1);
+  expect("latched probe sum", model.probe_sum(), sum);
+  bool frozen = true;
+  for (unsigned n = 80; n < 110; ++n) frozen &= trace[n].loop.delta == 0;
+  expect_true("timing frozen for the latched length", frozen);
+  expect_true("timing moves after the probe", trace[110].loop.delta != 0 || trace[111].loop.delta != 0);
 }
 
 void check_random_run(bool coherent) {
@@ -693,6 +758,7 @@ int main() {
   check_state_table();
   check_lock_monitor();
   check_loops();
+  check_probe_freeze();
   check_random_run(true);
   check_random_run(false);
   std::printf("%u passed, %u failed\n", passed, failed);
