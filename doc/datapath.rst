@@ -370,7 +370,13 @@ loop filters of job ``n`` use ``L``. Then:
    ``W`` the window is judged, and the sums and count are cleared.
 
 A window is judged with four conditions. The thresholds are the channel's
-32-bit unsigned registers, compared with the 40-bit signed sums.
+32-bit registers. ``freq_threshold`` and ``phase_threshold`` are signed and
+are sign-extended to 40 bits, ``timing_threshold`` and ``false_threshold``
+are unsigned and are zero-extended, and every comparison is made on 40-bit
+signed values. A signed threshold of ``0x80000000`` makes its condition true
+for any sum of ``-2^31`` or more. It is used in modes whose coherence
+statistics do not separate lock from slipping, where the lock decision then
+rests on the timing and false-lock conditions.
 
 ================  ===========================================================
 condition         rule
