@@ -24,7 +24,7 @@ constexpr bool kCoherent = COHERENT_BUILD != 0;
 constexpr int kChannels = 16;
 constexpr int kPulses = 4;
 constexpr int kCfgBits = 438;
-constexpr int kErrorsBits = 4 * 24 + 24 + 22;
+constexpr int kErrorsBits = 6 * 24;
 constexpr int kOldErrorsBits = 4 * 24;
 int print_limit = 20;
 
@@ -188,6 +188,28 @@ unsigned harness_errors_bits(T *, long) {
   return 0;
 }
 
+template <typename T>
+auto drive_weights(T *top, uint32_t packed, int) -> decltype(top->profile_coherence_weight = packed, true) {
+  top->profile_coherence_weight = packed;
+  return true;
+}
+
+template <typename T>
+bool drive_weights(T *, uint32_t, long) {
+  return false;
+}
+
+template <typename T>
+auto drive_context_start(T *top, uint32_t mask, int) -> decltype(top->regs_context_start = mask, true) {
+  top->regs_context_start = mask;
+  return true;
+}
+
+template <typename T>
+bool drive_context_start(T *, uint32_t, long) {
+  return false;
+}
+
 // stimulus shape of a channel: filter outputs are base plus uniform noise
 
 struct Stim {
@@ -232,18 +254,25 @@ struct ChannelModel {
   uint32_t nu = 0, theta = 0;
   int64_t integ = 0;
   bool probe_running = false;
+  unsigned probe_select = 0, probe_length = 0;
   unsigned probe_count = 0;
   int64_t probe_sum = 0;
   std::vector<Apply> outputs;  // by job index of the current context
 
+  // a probe keeps its select and length through a commit without the enable, and a probe of length
+  // zero is completed by the register file at the commit
   void commit(const Cfg &next, bool new_context) {
     cfg = next;
     holdoff = 9;
     count = 0;
     for (auto &s : sums) s = 0;
-    probe_running = next.probe_enable;
-    probe_count = 0;
-    probe_sum = 0;
+    if (next.probe_enable || new_context) {
+      probe_running = next.probe_enable && next.probe_length != 0;
+      probe_select = next.probe_select;
+      probe_length = next.probe_length;
+      probe_count = 0;
+      probe_sum = 0;
+    }
     if (new_context) {
       context++;
       outputs.clear();
@@ -251,10 +280,20 @@ struct ChannelModel {
     }
   }
 
+  void soft_reset() {
+    holdoff = 9;
+    count = 0;
+    for (auto &s : sums) s = 0;
+    probe_running = false;
+    context++;
+    outputs.clear();
+    lock_state = 0;
+  }
+
   Apply initial() const { return Apply{0, cfg.freq_init, 0}; }
 
   JobExpect job(unsigned channel, uint32_t n, const MfOut &fresh, const MfOut &prev,
-                const std::array<unsigned, kPulses> &angle, const Cx &start_ref,
+                const std::array<unsigned, kPulses> &angle, const Cx &start_ref, unsigned weight,
                 std::deque<ProbeExpect> &probes) {
     JobExpect x;
     x.context = context;
@@ -285,7 +324,7 @@ struct ChannelModel {
         if ((cfg.ped_mask >> p) & 1) ped += proj(prev.ontime[p].i, prev.ontime[p].q, angle[p] + 4);
         if ((cfg.ped_mask >> p) & 1) ci += proj(prev.ontime[p].i, prev.ontime[p].q, angle[p]);
       }
-      x.c_phase = kCoherent ? std::llabs(ci) - std::llabs(ped) : 0;
+      x.c_phase = kCoherent ? sat(std::llabs(ci) - ((int64_t(weight) * std::llabs(ped)) >> 3), 24) : 0;
       x.ted = kCoherent ? sat(ted, 24) : sat(rnd(start_ref.i * ted + start_ref.q * ted_q, 15), 24);
       x.ped = kCoherent ? sat(ped, 24) : 0;
       const unsigned f = cfg.fdd_pulse;
@@ -302,7 +341,7 @@ struct ChannelModel {
       x.mon = sat(rnd(qi * dyi + qq * dyq, 16), 24);
       const int64_t vi = rnd(qi * yi + qq * yq, 16);
       const int64_t vq = rnd(qi * yq - qq * yi, 16);
-      x.c_ref = sat(vi - std::llabs(vq), 24);
+      x.c_ref = sat(vi - ((int64_t(weight) * std::llabs(vq)) >> 3), 24);
       qi = sat(qi + rnd(yi - qi, 3), 20);
       qq = sat(qq + rnd(yq - qq, 3), 20);
     }
@@ -312,15 +351,15 @@ struct ChannelModel {
     x.lock_state_before = lread;
     const bool frozen = probe_running;
     x.probe_running_before = frozen;
-    x.probe_select = cfg.probe_select;
+    x.probe_select = probe_select;
     bool reseed = false;
     if (frozen) {
-      if (ev && probe_count != cfg.probe_length) {
+      if (ev && probe_count != probe_length) {
         const int64_t sel[4] = {x.ted, x.ped, x.fdd, x.mon};
-        probe_sum += sel[cfg.probe_select];
+        probe_sum += sel[probe_select];
         probe_count++;
       }
-      if (probe_count == cfg.probe_length) {
+      if (probe_count == probe_length) {
         probe_running = false;
         probes.push_back(ProbeExpect{channel, probe_sum});
       }
@@ -340,7 +379,11 @@ struct ChannelModel {
         if (lock_state == 0) {
           lock_state = 3;
         } else if (lock_state == 3) {
-          if (freq_good) lock_state = 1;
+          if (false_lock) {
+            reseed = true;
+          } else if (freq_good) {
+            lock_state = 1;
+          }
         } else if (lock_state == 1) {
           if (false_lock) {
             reseed = true;
@@ -349,6 +392,8 @@ struct ChannelModel {
           } else if (timing_good && phase_good) {
             lock_state = 2;
             x.lock = true;
+          } else if (!phase_good) {
+            lock_state = 3;
           }
         } else {
           if (false_lock) {
@@ -365,7 +410,7 @@ struct ChannelModel {
         }
         if (reseed) {
           x.false_lock = true;
-          holdoff = 8;
+          holdoff = 9;
         }
         for (auto &s : sums) s = 0;
         count = 0;
@@ -383,19 +428,15 @@ struct ChannelModel {
     };
     if (lread == 0) integ = 0;
     if (ev) {
-      if (!(frozen && cfg.probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
+      if (!(frozen && probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
       if (reseed) delta += cfg.jump;
-      if (!(frozen && cfg.probe_select == 2) && (!kCoherent || lread == 0 || lread == 3)) {
+      if (!(frozen && probe_select == 2) && (!kCoherent || lread == 0 || lread == 3)) {
         nu = uint32_t(nu + uint32_t(note(x.fdd, cfg.freq[gf])));
       }
-      if (kCoherent && !(frozen && cfg.probe_select == 1) && lread != 0) {
+      if (kCoherent && !(frozen && (probe_select == 1 || probe_select == 2)) && lread != 0) {
         const int64_t gp = note(x.ped, cfg.phase[g]);
-        if (cfg.second_order) {
-          integ = sat(integ + note(x.ped, cfg.phase_int[g]), 32);
-          theta = uint32_t(theta + uint32_t(gp) + uint32_t(integ));
-        } else {
-          theta = uint32_t(theta + uint32_t(gp));
-        }
+        if (lread != 2 || cfg.second_order) integ = sat(integ + note(x.ped, cfg.phase_int[g]), 32);
+        theta = uint32_t(theta + uint32_t(gp) + uint32_t(integ));
       }
     }
     x.out = Apply{sext(uint64_t(delta), 20), nu, theta};
@@ -416,6 +457,7 @@ struct Action {
   uint64_t at_jobs;  // total jobs issued on the channel before the commit
   Cfg cfg;
   Stim stim;
+  bool soft_reset = false;
 };
 
 struct ObservedJob {
@@ -441,6 +483,8 @@ class Bench {
     top_ = std::make_unique<Vtb_loops>(ctx_.get());
     mf_latency_ = 8 + rng_() % 52;
     vit_latency_ = 4 + rng_() % 52;
+    weight_[2] = unsigned(rng_() % 32);
+    weight_[3] = unsigned(rng_() % 32);
   }
 
   std::mt19937_64 rng_;
@@ -449,6 +493,9 @@ class Bench {
   std::unique_ptr<Vtb_loops> top_;
   unsigned mf_latency_, vit_latency_;
   unsigned errors_bits_ = 0;
+  std::array<unsigned, 4> weight_{8, 20, 8, 8};
+  uint32_t context_start_ = 0;
+  bool weights_driven_ = false;
   uint64_t cycle_ = 0;
   int failures_ = 0;
   int checks_ = 0;
@@ -517,7 +564,14 @@ class Bench {
     return int64_t(rng_() % 65536) - 32768;
   }
 
+  // the coherence weights are static inputs, driven every cycle
   void clear_inputs() {
+    uint32_t packed = 0;
+    for (unsigned p = 0; p < 4; p++) packed |= (weight_[p] & 31) << (5 * p);
+    weights_driven_ = drive_weights(top_.get(), packed, 0);
+    const bool context_port = drive_context_start(top_.get(), context_start_, 0);
+    if (context_start_ && !context_port) fail("no regs_context_start port", 0, 0, "");
+    context_start_ = 0;
     top_->cfg_write = 0;
     top_->regs_commit_applied = 0;
     top_->mf_bmu_valid = 0;
@@ -549,6 +603,7 @@ class Bench {
     std::snprintf(buf, sizeof buf, "errors_bits %u, expected %d (c_ref and c_phase are not checked otherwise)",
                   errors_bits_, kErrorsBits);
     if (!model_only) check(errors_bits_ == kErrorsBits, "errors layout", 0, 0, buf);
+    if (!model_only) check(weights_driven_, "profile_coherence_weight port present", 0, 0);
   }
 
   void write_cfg(unsigned c, const Cfg &cfg) {
@@ -613,6 +668,15 @@ class Bench {
     Chan &h = ch_[c];
     Action a = h.actions.front();
     h.actions.pop_front();
+    if (a.soft_reset) {
+      h.model.soft_reset();
+      h.next_index = 0;
+      h.last_fresh = MfOut{};
+      h.commit_pending = false;
+      if (!drive_context_start(top_.get(), 1u << c, 0) && !model_only) fail("no regs_context_start port", c, 0, "");
+      h.resume_cycle = cycle_ + 3;
+      return;
+    }
     const bool new_context = a.cfg.key() != h.model.cfg.key() || !h.active;
     write_cfg(c, a.cfg);
     const bool pulse_late = rng_() & 1;
@@ -687,7 +751,7 @@ class Bench {
     for (int p = 0; p < kPulses; p++) angle[p] = h.stim.random_angles ? unsigned(rng_() & 15) : h.stim.angle[p];
 
     const Cx start_ref{draw_ref(), draw_ref()};
-    JobExpect x = h.model.job(c, n, fresh, prev, angle, start_ref, probe_expect_);
+    JobExpect x = h.model.job(c, n, fresh, prev, angle, start_ref, weight_[h.model.cfg.profile], probe_expect_);
     h.expect.push_back(x);
     h.model_jobs[{x.context, n}] = x;
     det_expect_channel_.push_back({c, x});
@@ -736,8 +800,7 @@ class Bench {
           const uint32_t *w = top_->det_loop_errors.data();
           const bool statistics = errors_bits_ == unsigned(kErrorsBits);
           const int64_t got[6] = {errors_field(w, 0), errors_field(w, 1), errors_field(w, 2), errors_field(w, 3),
-                                  statistics ? sext(get_bits(w, 22, 24), 24) : 0,
-                                  statistics ? sext(get_bits(w, 0, 22), 22) : 0};
+                                  statistics ? errors_field(w, 4) : 0, statistics ? errors_field(w, 5) : 0};
           const int64_t exp[6] = {x.ted, x.ped, x.fdd, x.mon, x.c_ref, x.c_phase};
           const char *names[6] = {"e_ted", "e_ped", "e_fdd", "e_mon", "c_ref", "c_phase"};
           for (int k = 0; k < (statistics ? 6 : 4); k++) {
@@ -758,7 +821,8 @@ class Bench {
 
     // probe results
     const uint64_t probe = top_->monitor_regs_probe;
-    if ((probe >> 52) & 1) {
+    if (model_only) probe_expect_.clear();
+    if (((probe >> 52) & 1) && !model_only) {
       const unsigned pc = unsigned(probe >> 48) & 15;
       const int64_t ps = sext(probe, 48);
       if (probe_expect_.empty()) {
@@ -769,7 +833,7 @@ class Bench {
         char buf[120];
         std::snprintf(buf, sizeof buf, "got channel %u sum %lld expected channel %u sum %lld", pc, (long long)ps,
                       e.channel, (long long)e.sum);
-        if (!model_only) check(pc == e.channel && ps == e.sum, "probe result", pc, 0, buf);
+        check(pc == e.channel && ps == e.sum, "probe result", pc, 0, buf);
       }
     }
 
@@ -868,6 +932,11 @@ class Bench {
   void schedule_commit(unsigned c, uint64_t at_jobs, const Cfg &cfg, const Stim &stim) {
     ch_[c].actions.push_back(Action{at_jobs, cfg, stim});
   }
+
+  void schedule_soft_reset(unsigned c, uint64_t at_jobs) {
+    ch_[c].actions.push_back(Action{at_jobs, ch_[c].actions.empty() ? ch_[c].model.cfg : ch_[c].actions.back().cfg,
+                                    ch_[c].stim, true});
+  }
 };
 
 // configurations
@@ -957,8 +1026,8 @@ struct Result {
   }
 };
 
-// false lock in state 1: every judged window re-seeds and the next one
-// starts nine jobs later
+// false lock from the first window of state 3 on: every judged window re-seeds, the state stays 3
+// and the next window starts ten jobs later
 void test_false_lock(Result &r, uint64_t seed) {
   Bench b(seed, "false_lock");
   b.reset();
@@ -987,11 +1056,11 @@ void test_false_lock(Result &r, uint64_t seed) {
     if (o.lock_state == 1 && state1_at < 0) state1_at = int(o.index);
   }
   b.check(state3_at == 9 + 16 - 1, "first window judged at job 24", 3, uint32_t(state3_at));
-  b.check(state1_at == 24 + 16, "refinement window judged at job 40", 3, uint32_t(state1_at));
+  b.check(state1_at < 0, "false lock keeps state 3", 3, uint32_t(state1_at));
   b.check(reseeds.size() >= 5, "re-seeds seen", 3, uint32_t(reseeds.size()));
-  if (!reseeds.empty()) b.check(reseeds[0] == 40 + 16, "first re-seed at job 56", 3, reseeds[0]);
+  if (!reseeds.empty()) b.check(reseeds[0] == 24 + 16, "first re-seed at job 40", 3, reseeds[0]);
   for (size_t k = 1; k < reseeds.size(); k++) {
-    b.check(reseeds[k] - reseeds[k - 1] == 16 + 8, "re-seed spacing W + 8", 3, reseeds[k]);
+    b.check(reseeds[k] - reseeds[k - 1] == 16 + 9, "re-seed spacing W + 9", 3, reseeds[k]);
   }
   for (uint32_t n : reseeds) {
     auto it = b.ch_[3].rtl_outputs.find({1, n});
@@ -1068,6 +1137,7 @@ void test_lock_walk(Result &r, uint64_t seed) {
 
   int distinct[4] = {0, 0, 0, 0};
   int checked[4] = {0, 0, 0, 0};
+  int64_t integrator = 0;
   for (uint32_t n = 6; n < 92; n++) {
     auto x = h.model_jobs.find({1, n});
     auto cur = h.rtl_outputs.find({1, n});
@@ -1096,7 +1166,11 @@ void test_lock_walk(Result &r, uint64_t seed) {
     b.check(cur->second.delta == sext(uint64_t(delta), 20), "timing gain", c, n);
 
     int64_t phase_step = 0;
-    if (kCoherent && state != 0) phase_step = gain(x->second.ped, cfg.phase[state == 2 ? 1 : 0]);
+    if (state == 0) integrator = 0;
+    if (kCoherent && state != 0) {
+      if (state != 2) integrator = sat(integrator + gain(x->second.ped, cfg.phase_int[0]), 32);
+      phase_step = gain(x->second.ped, cfg.phase[state == 2 ? 1 : 0]) + integrator;
+    }
     b.check(cur->second.phase - prv->second.phase == uint32_t(phase_step), "phase loop", c, n);
   }
   for (int state : {0, 3, 1, 2}) {
@@ -1203,7 +1277,7 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
     auto prv = h.rtl_outputs.find({key.first, key.second - 1});
     if (cur == h.rtl_outputs.end() || prv == h.rtl_outputs.end()) continue;
     if (select == 0) b.check(cur->second.delta == 0, "timing loop frozen", c, key.second);
-    if (select == 1) b.check(cur->second.phase == prv->second.phase, "phase loop frozen", c, key.second);
+    if (select == 1 || select == 2) b.check(cur->second.phase == prv->second.phase, "phase loop frozen", c, key.second);
     if (select == 2) b.check(cur->second.freq == prv->second.freq, "frequency loop frozen", c, key.second);
   }
   b.check(probe_jobs == 30, "probe covered 30 jobs", c, uint32_t(probe_jobs));
@@ -1225,17 +1299,17 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
-// second-order phase loop through states 3, 1 and 2 and back to 0, checked on the loop outputs
-// alone: the integrator is recovered from each phase step and must move by the integral gain of the
-// PED, and it restarts from zero after state 0
-void test_second_order(Result &r, uint64_t seed) {
-  Bench b(seed, "second_order");
+// phase loop through states 3, 1 and 2 and back to 0: the integrator runs in states 3 and 1, and in
+// state 2 only when the loop is second order, a first-order loop still adding the held integrator;
+// it is cleared in state 0
+void test_phase_loop(Result &r, uint64_t seed, bool second_order) {
+  Bench b(seed, second_order ? "second_order" : "first_order_tracking");
   b.reset();
   Cfg cfg = base_cfg();
   cfg.freq_th = 1000;
   cfg.timing_th = 0xffffffffu;
   cfg.phase_th = 1000;
-  cfg.second_order = true;
+  cfg.second_order = second_order;
   cfg.phase[0] = {20000, 8};
   cfg.phase[1] = {9000, 8};
   cfg.phase_int[0] = {30000, 6};
@@ -1275,7 +1349,7 @@ void test_second_order(Result &r, uint64_t seed) {
       continue;
     }
     const int g = state == 2 ? 1 : 0;
-    integrator = sat(integrator + gain(x->second.ped, cfg.phase_int[g]), 32);
+    if (state != 2 || second_order) integrator = sat(integrator + gain(x->second.ped, cfg.phase_int[g]), 32);
     const uint32_t expect = uint32_t(gain(x->second.ped, cfg.phase[g])) + uint32_t(integrator);
     char buf[120];
     std::snprintf(buf, sizeof buf, "state %d: phase step %08x expected %08x", state, step, expect);
@@ -1287,6 +1361,58 @@ void test_second_order(Result &r, uint64_t seed) {
       b.check(checked[state] >= 14, "second-order jobs in each state", 2, uint32_t(checked[state]));
     b.check(integrator != 0, "integrator moved", 2, 0);
   }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// a commit without the enable lets a probe finish its own length, and a soft reset ends a probe
+// without a result and starts a new context
+void test_probe_commits(Result &r, uint64_t seed) {
+  Bench b(seed, "probe_commits");
+  b.reset();
+  const unsigned c = 14;
+  Cfg cfg = base_cfg();
+  cfg.freq_th = 1000;
+  cfg.timing_th = 0xffffffffu;
+  cfg.phase_th = 1000;
+  cfg.monitor_pulse = 1;
+  Stim s = quiet_stim();
+  s.noise = 2000;
+  s.ontime[0] = Cx{20000, 3000};
+  s.ontime[1] = Cx{20000, 5000};
+  b.start(c, cfg, s, 70);
+  Cfg probe = cfg;
+  probe.probe_enable = true;
+  probe.probe_select = 0;
+  probe.probe_length = 40;
+  b.schedule_commit(c, 70, probe, s);
+  Cfg plain = cfg;
+  plain.probe_select = 2;
+  plain.probe_length = 5;
+  b.schedule_commit(c, 90, plain, s);
+  Cfg again = probe;
+  again.probe_select = 3;
+  again.probe_length = 50;
+  b.schedule_commit(c, 150, again, s);
+  b.schedule_soft_reset(c, 170);
+  b.ch_[c].target_jobs = 260;
+  b.run(400000);
+  b.sweep_ring();
+
+  auto &h = b.ch_[c];
+  int frozen = 0;
+  for (uint32_t n = 70; n < 110; n++) {
+    auto cur = h.rtl_outputs.find({1, n});
+    if (cur != h.rtl_outputs.end() && cur->second.delta == 0) frozen++;
+  }
+  b.check(frozen == 40, "timing frozen for the latched 40 jobs", c, uint32_t(frozen));
+  auto after = h.rtl_outputs.find({1, 112});
+  b.check(after != h.rtl_outputs.end() && after->second.delta != 0, "timing runs after the probe", c, 112);
+  b.check(h.model.context == 2 && h.model.outputs.size() == 90, "new context after the soft reset", c,
+          uint32_t(h.model.outputs.size()));
+  int state_after_reset = -1;
+  for (const auto &o : h.observed)
+    if (o.context == 2 && o.index == 30) state_after_reset = o.lock_state;
+  b.check(state_after_reset == 3, "monitor restarted by the soft reset", c, uint32_t(state_after_reset));
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
@@ -1323,11 +1449,12 @@ void test_fall_back(Result &r, uint64_t seed) {
   // commit job, configuration
   const std::vector<std::pair<uint64_t, Cfg>> commits = {
       {70, phase_bad},  {100, timing_bad},    {130, good}, {160, timing_bad},    {190, frequency_bad}, {240, good},
-      {290, frequency_bad}, {320, good}, {350, frequency_bad}, {380, good}, {440, false_lock}};
+      {290, frequency_bad}, {320, good}, {350, frequency_bad}, {380, good}, {440, false_lock}, {500, phase_bad},
+      {530, false_lock}};
   b.start(c, good, s, 70);
   for (const auto &[at, cfg] : commits) b.schedule_commit(c, at, cfg, s);
-  b.ch_[c].target_jobs = 500;
-  b.run(500000);
+  b.ch_[c].target_jobs = 560;
+  b.run(600000);
   b.sweep_ring();
 
   // judged job, state after, lock, loss, re-seed
@@ -1340,11 +1467,13 @@ void test_fall_back(Result &r, uint64_t seed) {
                               {124, 1, 0, 0, 0}, {154, 2, 1, 0, 0}, {184, 1, 0, 1, 0}, {214, 0, 0, 0, 0},
                               {230, 3, 0, 0, 0}, {264, 1, 0, 0, 0}, {280, 2, 1, 0, 0}, {314, 0, 0, 1, 0},
                               {344, 3, 0, 0, 0}, {374, 3, 0, 0, 0}, {404, 1, 0, 0, 0}, {420, 2, 1, 0, 0},
-                              {464, 1, 0, 1, 1}, {488, 1, 0, 0, 1}};
+                              {464, 1, 0, 1, 1}, {489, 1, 0, 0, 1}, {524, 3, 0, 0, 0}, {554, 3, 0, 0, 1}};
   if (!kCoherent) {
     // phase good always holds, so tracking lasts until the timing commit
     expect[3] = {94, 2, 0, 0, 0};
     expect[4] = {124, 1, 0, 1, 0};
+    expect[18] = {524, 2, 1, 0, 0};
+    expect[19] = {554, 1, 0, 1, 1};
   }
   auto &h = b.ch_[c];
   int state = 0;
@@ -1479,7 +1608,9 @@ int main(int argc, char **argv) {
   test_commit_holdoff(r, seed + 1);
   test_lock_walk(r, seed + 9);
   for (unsigned sel = 0; sel < 4; sel++) test_probe(r, seed + 2 + sel, sel);
-  test_second_order(r, seed + 6);
+  test_phase_loop(r, seed + 6, true);
+  test_phase_loop(r, seed + 11, false);
+  test_probe_commits(r, seed + 12);
   test_fall_back(r, seed + 10);
   test_gain_saturation(r, seed + 7);
   test_loss(r, seed + 8);
