@@ -14,8 +14,6 @@ OVERSAMPLE = 64
 TAPS = 20
 AMPLITUDE = 8192.0
 SPS_LIST = (4, 6, 8)
-# eight windows fit in the 4,000-symbol acquisition budget
-LOCK_WINDOW = 496
 
 MODES = {
     "gmsk": dict(shape="gauss", length=4, bt=0.25, h=0.5, m=2,
@@ -23,18 +21,41 @@ MODES = {
     "2rc_h14": dict(shape="rc", length=2, h=0.25, m=4,
                     detect=(0, 1, 2), ted=(0,), ped=(0,), fdd=0, monitor=0),
     "3rc_h12": dict(shape="rc", length=3, h=0.5, m=4,
-                    detect=(0, 1, 2, 3), ted=(0, 1), ped=(0, 1), fdd=0, monitor=0),
+                    detect=(0, 1, 2, 3), ted=(0, 1), ped=(0, 1), fdd=0, monitor=1),
 }
 
 LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3))
 
-# normalized bandwidths B T_s, acquisition then tracking. The phase loop
-# oscillates above about 5e-2 because of its delay of about seven symbols.
-LOOP_ACQ_TRK = dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(4e-2, 1e-2))
+# Normalized bandwidths B T_s (acquisition, tracking), window length and lock
+# levels of each mode and build, tuned in the double-precision model on seeds
+# 9000 to 9999. The frequency acquisition bandwidth stays at 5e-3 everywhere.
+# freq_level and phase_level are the least mean c_ref and c_phase per symbol,
+# None waives the condition. timing_limit is the largest mean timing error in
+# symbols, false_level the least mean |e_mon| per symbol of a false lock.
+# The phase loop oscillates above about 5e-2 because of its delay of about
+# seven symbols.
+TUNING = {
+    "gmsk": dict(
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(3e-2, 1e-2), window=256,
+                      freq_level=350, phase_level=2500, timing_limit=0.1, false_level=None),
+        noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=256,
+                         freq_level=100, timing_limit=0.1, false_level=None)),
+    "2rc_h14": dict(
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=256,
+                      freq_level=1200, phase_level=7000, timing_limit=0.1, false_level=None),
+        noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=256,
+                         freq_level=None, timing_limit=0.1, false_level=None)),
+    # the false-lock monitor of 3RC needs pulse 1 and a long window
+    "3rc_h12": dict(
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(4e-2, 1e-2), window=4096,
+                      freq_level=None, phase_level=None, timing_limit=0.1, false_level=150000 / 4096),
+        noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=4096,
+                         freq_level=None, timing_limit=0.1, false_level=150000 / 4096)),
+}
 
-# window limits: mean residual frequency in cycles per symbol, timing in
-# symbols, phase in radians
-LOCK_LIMITS = dict(freq=0.01, timing=0.1, phase=0.25)
+RESEED_JUMP = 0x10000
+WAIVED = 0x80000000
+NEVER = 0xFFFFFFFF
 
 
 # frequency pulse and phase response
@@ -632,8 +653,9 @@ def build_mode(name, outdir, log):
                  "cycle per symbol (fdd); gamma_* step sizes in loop units per error unit; "
                  "gain_* register values (mantissa 15:0, shift 20:16); *_acq and *_trk the "
                  "acquisition and tracking gains at bandwidths bt_*_acq and bt_*_trk "
-                 "(phase2/phint2 second order, zeta 0.707); threshold_* for a "
-                 "window of lock_window symbols" % AMPLITUDE)
+                 "(phase2/phint2 second order, zeta 0.707); threshold_* register values for a "
+                 "window of lock_window symbols, threshold_freq and threshold_phase signed "
+                 "with 0x80000000 waiving the condition; *_nc keys for the noncoherent build" % AMPLITUDE)
     lines.append("amplitude %d" % AMPLITUDE)
     lines.append("tap_scale %.6f" % scale)
     lines.append("detect_mask 0x%x" % mask(mode["detect"]))
@@ -646,10 +668,18 @@ def build_mode(name, outdir, log):
     while nc_shift < 15 and (lam / 16.0) ** 2 / 2 ** (15 + nc_shift) > 2047:
         nc_shift += 1
     lines.append("bm_shift_nc %d" % nc_shift)
-    lines.append("lock_window %d" % LOCK_WINDOW)
-    for loop_name, (acq, trk) in LOOP_ACQ_TRK.items():
+    coherent, noncoherent = TUNING[name]["coherent"], TUNING[name]["noncoherent"]
+    lines.append("lock_window %d" % coherent["window"])
+    lines.append("lock_window_nc %d" % noncoherent["window"])
+    lines.append("reseed_jump 0x%x" % RESEED_JUMP)
+    for loop_name in ("timing", "freq", "phase"):
+        acq, trk = coherent[loop_name]
         lines.append("bt_%s_acq %g" % (loop_name, acq))
         lines.append("bt_%s_trk %g" % (loop_name, trk))
+    for loop_name in ("timing", "freq"):
+        acq, trk = noncoherent[loop_name]
+        lines.append("bt_%s_nc_acq %g" % (loop_name, acq))
+        lines.append("bt_%s_nc_trk %g" % (loop_name, trk))
     lines.append("kp_ped %.6g" % ped)
     lines.append("kp_fdd %.6g" % fdd)
     for sps in SPS_LIST:
@@ -680,22 +710,33 @@ def build_mode(name, outdir, log):
 
     for stage, index in (("acq", 0), ("trk", 1)):
         for sps in SPS_LIST:
-            bw = LOOP_ACQ_TRK["timing"][index]
+            bw = coherent["timing"][index]
             put_gain("timing_%s_sps%d" % (stage, sps), 4.0 * bw / (ted_q * 4.0 / sps) * 65536.0)
+            bw = noncoherent["timing"][index]
             put_gain("timing_nc_%s_sps%d" % (stage, sps), 4.0 * bw / (nc_q * 4.0 / sps) * 65536.0)
-            bw = LOOP_ACQ_TRK["freq"][index]
+            bw = coherent["freq"][index]
             put_gain("freq_%s_sps%d" % (stage, sps), 4.0 * bw / fdd * 2.0 ** 32 / sps)
-        bw = LOOP_ACQ_TRK["phase"][index]
+            bw = noncoherent["freq"][index]
+            put_gain("freq_nc_%s_sps%d" % (stage, sps), 4.0 * bw / fdd * 2.0 ** 32 / sps)
+        bw = coherent["phase"][index]
         put_gain("phase_%s" % stage, 4.0 * bw / ped * cycles)
         k1, k2 = second_order(bw)
         put_gain("phase2_%s" % stage, k1 / ped * cycles)
         put_gain("phint2_%s" % stage, k2 / ped * cycles)
 
-    window = LOCK_WINDOW
-    lines.append("threshold_freq %d" % int(fdd * LOCK_LIMITS["freq"] * window))
-    lines.append("threshold_timing %d" % int(ted_q * 4.0 * LOCK_LIMITS["timing"] * window))
-    lines.append("threshold_phase %d" % int(ped * LOCK_LIMITS["phase"] * window))
-    lines.append("threshold_false %d" % 0xFFFFFFFF)
+    def level(value, window):
+        if value is None:
+            return "0x%08x" % WAIVED
+        return "%d" % round(value * window)
+
+    for suffix, tuning, kp_timing in (("", coherent, ted_q), ("_nc", noncoherent, nc_q)):
+        window = tuning["window"]
+        false_level = tuning["false_level"]
+        lines.append("threshold_freq%s %s" % (suffix, level(tuning["freq_level"], window)))
+        lines.append("threshold_timing%s %d" % (suffix, round(kp_timing * 4.0 * tuning["timing_limit"] * window)))
+        lines.append("threshold_phase%s %s" % (suffix, level(tuning.get("phase_level"), window)))
+        lines.append("threshold_false%s %d" % (
+            suffix, NEVER if false_level is None else round(false_level * window)))
 
     write_profile(os.path.join(outdir, "profile_%s.txt" % name), words, name)
     with open(os.path.join(outdir, "loop_%s.txt" % name), "w") as f:

@@ -164,22 +164,27 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
 
   const std::string suffix = "_sps" + std::to_string(sps);
   const std::string timing = coherent ? "gamma_timing_" : "gamma_timing_nc_";
+  const std::string freq = coherent ? "gamma_freq_" : "gamma_freq_nc_";
   const std::string phase = second_order ? "gamma_phase2_" : "gamma_phase_";
   const double word = 4294967296.0;
   const char* stages[] = {"acq", "trk"};
   for (int g = 0; g < 2; ++g) {
     const std::string stage = stages[g];
     c.timing_gain[g] = loop.number(timing + stage + suffix) / 65536.0;
-    c.freq_gain[g] = loop.number("gamma_freq_" + stage + suffix) / word;
+    c.freq_gain[g] = loop.number(freq + stage + suffix) / word;
     c.phase_gain[g] = loop.number(phase + stage) / word;
     c.phint_gain[g] = second_order ? loop.number("gamma_phint2_" + stage) / word : 0.0;
   }
 
-  c.lock_window = static_cast<int>(loop.number("lock_window"));
-  c.freq_threshold = loop.number("threshold_freq");
-  c.timing_threshold = loop.number("threshold_timing");
-  c.phase_threshold = loop.number("threshold_phase");
-  c.false_threshold = loop.number("threshold_false");
+  // register values, the frequency and phase thresholds read as signed
+  const std::string build = coherent ? "" : "_nc";
+  auto as_signed = [](double value) { return value >= 2147483648.0 ? value - 4294967296.0 : value; };
+  c.lock_window = static_cast<int>(loop.number("lock_window" + build));
+  c.freq_threshold = as_signed(loop.number("threshold_freq" + build));
+  c.timing_threshold = loop.number("threshold_timing" + build);
+  c.phase_threshold = as_signed(loop.number("threshold_phase" + build));
+  c.false_threshold = loop.number("threshold_false" + build);
+  c.reseed_jump = loop.number("reseed_jump") / 65536.0;
   return c;
 }
 

@@ -58,6 +58,7 @@ struct FloatConfig {
   std::array<double, 2> phase_gain{};   // cycles
   std::array<double, 2> phint_gain{};   // cycles
 
+  // window sums and thresholds are in the units of the bit-true model
   int lock_window = 64;
   double freq_threshold = 0.0;
   double timing_threshold = 0.0;
