@@ -108,14 +108,15 @@ int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight) {
   return sat(std::abs(ci) - ((int64_t(weight) * std::abs(cq)) >> 3), 24);
 }
 
-// thresholds are unsigned, so a negative sum is never at or above one
+// the frequency and phase thresholds are signed, the timing and false-lock thresholds unsigned
 LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config) {
-  const auto threshold = [&](unsigned index) { return int64_t(uint64_t(config.reg[index])); };
+  const auto signed_threshold = [&](unsigned index) { return int64_t(int32_t(config.reg[index])); };
+  const auto unsigned_threshold = [&](unsigned index) { return int64_t(uint64_t(config.reg[index])); };
   LockConditions c;
-  c.frequency_good = sums.reference >= threshold(REG_FREQ_THRESHOLD);
-  c.phase_good = !coherent || sums.phase >= threshold(REG_PHASE_THRESHOLD);
-  c.timing_good = std::abs(sums.timing) < threshold(REG_TIMING_THRESHOLD);
-  c.false_lock = std::abs(sums.monitor) >= threshold(REG_FALSE_THRESHOLD) && c.timing_good;
+  c.frequency_good = sums.reference >= signed_threshold(REG_FREQ_THRESHOLD);
+  c.phase_good = !coherent || sums.phase >= signed_threshold(REG_PHASE_THRESHOLD);
+  c.timing_good = std::abs(sums.timing) < unsigned_threshold(REG_TIMING_THRESHOLD);
+  c.false_lock = std::abs(sums.monitor) >= unsigned_threshold(REG_FALSE_THRESHOLD) && c.timing_good;
   return c;
 }
 

@@ -412,21 +412,35 @@ void check_conditions() {
   expect("false lock below", conditions(true, 0, 0, 0, 4999).false_lock, 0);
   expect("false lock needs timing good", conditions(true, 0, 1000, 0, 5000).false_lock, 0);
 
-  // negative sums against unsigned thresholds, where a signed 32-bit compare would pass
+  // signed thresholds against negative sums, and sums beyond 32 bits
   config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
   expect("zero sum meets zero threshold", conditions(true, 0, 0, 0, 0).frequency_good, 1);
   expect("negative sum below zero threshold", conditions(true, -1, 0, 0, 0).frequency_good, 0);
   expect("negative phase below zero threshold", conditions(true, 0, 0, -1, 0).phase_good, 0);
   expect("lowest sum below zero threshold", conditions(true, bottom, 0, bottom, 0).frequency_good, 0);
   config = threshold_config(0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu);
-  expect("minus one below all ones", conditions(true, -1, 0, 0, 0).frequency_good, 0);
-  expect("phase minus one below all ones", conditions(true, 0, 0, -1, 0).phase_good, 0);
-  expect("sum of all ones meets all ones", conditions(true, 0xFFFFFFFFLL, 0, 0xFFFFFFFFLL, 0).frequency_good, 1);
-  expect("phase sum of all ones", conditions(true, 0, 0, 0xFFFFFFFFLL, 0).phase_good, 1);
-  expect("sum below all ones", conditions(true, 0xFFFFFFFELL, 0, 0, 0).frequency_good, 0);
+  expect("minus one meets all ones", conditions(true, -1, 0, 0, 0).frequency_good, 1);
+  expect("minus two below all ones", conditions(true, -2, 0, 0, 0).frequency_good, 0);
+  expect("phase minus one meets all ones", conditions(true, 0, 0, -1, 0).phase_good, 1);
+  expect("phase minus two below all ones", conditions(true, 0, 0, -2, 0).phase_good, 0);
+  config = threshold_config(0x80000000u, 0xFFFFFFFFu, 0x80000000u, 0xFFFFFFFFu);
+  expect("waived frequency at -2^31", conditions(true, -(int64_t(1) << 31), 0, 0, 0).frequency_good, 1);
+  expect("waived frequency below -2^31", conditions(true, -(int64_t(1) << 31) - 1, 0, 0, 0).frequency_good, 0);
+  expect("waived phase at -2^31", conditions(true, 0, 0, -(int64_t(1) << 31), 0).phase_good, 1);
+  expect("waived phase at the lowest sum", conditions(true, 0, 0, bottom, 0).phase_good, 0);
+  config = threshold_config(0x7FFFFFFFu, 0xFFFFFFFFu, 0x7FFFFFFFu, 0xFFFFFFFFu);
+  expect("largest threshold met", conditions(true, 0x7FFFFFFFLL, 0, 0, 0).frequency_good, 1);
+  expect("largest threshold missed", conditions(true, 0x7FFFFFFELL, 0, 0, 0).frequency_good, 0);
+  expect("sum beyond 32 bits", conditions(true, top, 0, top, 0).phase_good, 1);
+
+  // unsigned thresholds read as large values, where a signed 32-bit compare would fail
+  config = threshold_config(0, 0xFFFFFFFFu, 0, 0x80000000u);
   expect("timing all ones", conditions(true, 0, 0xFFFFFFFELL, 0, 0).timing_good, 1);
+  expect("timing at all ones", conditions(true, 0, -0xFFFFFFFFLL, 0, 0).timing_good, 0);
   expect("timing lowest sum", conditions(true, 0, bottom, 0, 0).timing_good, 0);
-  expect("false lock minus all ones", conditions(true, 0, 0, 0, -0xFFFFFFFFLL).false_lock, 1);
+  expect("false lock at 2^31", conditions(true, 0, 0, 0, -(int64_t(1) << 31)).false_lock, 1);
+  expect("no false lock below 2^31", conditions(true, 0, 0, 0, (int64_t(1) << 31) - 1).false_lock, 0);
+  expect("false lock lowest sum", conditions(true, 0, 0, 0, bottom).false_lock, 1);
   config = threshold_config(0, 0, 0, 0);
   expect("timing never good at zero", conditions(true, 0, 0, 0, 0).timing_good, 0);
   expect("no false lock without timing", conditions(true, 0, 0, 0, 0).false_lock, 0);
@@ -524,7 +538,7 @@ void check_lock_monitor() {
   losing.commit(strict);
   while (losing.jobs() < 90) losing.step();
   Config deaf = strict;
-  deaf.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  deaf.reg[REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
   losing.commit(deaf);
   losing.run();
   const auto &lt = losing.trace();
@@ -630,7 +644,7 @@ void check_loops() {
     for (unsigned k = 0; k < 640; ++k) refining.push(int16_t(random() % 4000 + 8000), int16_t(random() % 4000 - 2000));
     while (refining.jobs() < 70) refining.step();
     Config deaf = loop_config;
-    deaf.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+    deaf.reg[REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
     refining.commit(deaf);
     refining.run();
     const auto &rt = refining.trace();

@@ -372,9 +372,9 @@ struct ChannelModel {
       if (count == cfg.window) {
         x.judged = true;
         auto mag = [](int64_t v) { return v < 0 ? -v : v; };
-        const bool freq_good = sums[0] >= int64_t(cfg.freq_th);
+        const bool freq_good = sums[0] >= int64_t(int32_t(cfg.freq_th));
         const bool timing_good = mag(sums[1]) < int64_t(cfg.timing_th);
-        const bool phase_good = kCoherent ? sums[2] >= int64_t(cfg.phase_th) : true;
+        const bool phase_good = kCoherent ? sums[2] >= int64_t(int32_t(cfg.phase_th)) : true;
         const bool false_lock = mag(sums[3]) >= int64_t(cfg.false_th) && timing_good;
         if (lock_state == 0) {
           lock_state = 3;
@@ -983,9 +983,12 @@ Cfg random_cfg(std::mt19937_64 &rng) {
   }
   c.window = 16 + rng() % (rng() % 4 == 0 ? 48 : 8);
   auto threshold = [&]() -> uint32_t {
-    switch (rng() % 8) {
+    switch (rng() % 12) {
       case 0: return 0;
       case 1: return 0xffffffffu;
+      case 2: return 0x80000000u;
+      case 3: return 0x7fffffffu;
+      case 4: return uint32_t(-int32_t(rng() % 100000));
       default: {
         const unsigned bits = 6 + rng() % 20;
         return uint32_t((uint64_t(1) << bits) | (rng() & ((uint64_t(1) << bits) - 1)));
@@ -1076,7 +1079,7 @@ void test_commit_holdoff(Result &r, uint64_t seed) {
   b.reset();
   Cfg c = base_cfg();
   c.window = 64;
-  c.freq_th = 0xffffffffu;
+  c.freq_th = 0x7fffffffu;
   Stim s = quiet_stim();
   s.noise = 200;
   s.ontime[0] = Cx{20000, 5000};
@@ -1243,7 +1246,7 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   const unsigned c = 7;
   Cfg cfg = base_cfg();
   cfg.window = 16;
-  cfg.freq_th = select == 2 ? 0xffffffffu : 0;
+  cfg.freq_th = select == 2 ? 0x7fffffffu : 0;
   cfg.timing_th = 0xffffffffu;
   cfg.phase_th = 0;
   cfg.ted_mask = 3;
@@ -1323,7 +1326,7 @@ void test_phase_loop(Result &r, uint64_t seed, bool second_order) {
   settled.ontime[0] = Cx{60000, 1000};
   b.schedule_commit(2, 100, cfg, settled);
   Cfg deaf = cfg;
-  deaf.freq_th = 0xffffffffu;
+  deaf.freq_th = 0x7fffffffu;
   b.schedule_commit(2, 200, deaf, settled);
   b.ch_[2].target_jobs = 270;
   b.run(300000);
@@ -1438,11 +1441,11 @@ void test_fall_back(Result &r, uint64_t seed) {
   s.late[1] = Cx{9000, -3000};
   s.early[1] = Cx{-9000, 3000};
   Cfg phase_bad = good;
-  phase_bad.phase_th = 0xffffffffu;
+  phase_bad.phase_th = 0x7fffffffu;
   Cfg timing_bad = good;
   timing_bad.timing_th = 0;
   Cfg frequency_bad = good;
-  frequency_bad.freq_th = 0xffffffffu;
+  frequency_bad.freq_th = 0x7fffffffu;
   Cfg false_lock = good;
   false_lock.false_th = 1000;
 
