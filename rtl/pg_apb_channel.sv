@@ -105,11 +105,12 @@ module pg_apb_channel
     cfg                 = '0;
     cfg.sps             = SPS_W'(SPS_MIN);
     cfg.lock_window     = 16'd64;
+    cfg.freq_threshold  = '1;
+    cfg.phase_threshold = '1;
     cfg.false_threshold = '1;
     return cfg;
   endfunction
 
-  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [APB_DATA_W-1:0] ctrl_word(input chan_cfg_t cfg);
     logic [APB_DATA_W-1:0] word;
     word        = '0;
@@ -135,7 +136,6 @@ module pg_apb_channel
     gain.shift    = word[GAIN_MANT_W+:GAIN_SHIFT_W];
     return gain;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // shadow configuration
   chan_cfg_t shadow_next;
@@ -394,6 +394,8 @@ module pg_apb_channel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      probe_sum <= '0;
+    end else if (reset_complete || (commit_applied && admission_cfg.probe_enable)) begin
       probe_sum <= '0;
     end else if (monitor_regs_probe_done) begin
       probe_sum <= monitor_regs_probe_sum;

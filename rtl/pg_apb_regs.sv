@@ -195,11 +195,19 @@ module pg_apb_regs
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     logic channel_write;
+    logic probe_empty;
     logic probe_done;
+    logic [PROBE_SUM_W-1:0] probe_sum;
 
     assign channel_write = write_commit && (decode_target == TARGET_CHANNEL)
         && (decode_channel == CHANNEL_W'(c));
-    assign probe_done = monitor_regs_probe.done && (monitor_regs_probe.channel == channel_t'(c));
+
+    // a probe of length zero completes at its commit with a zero sum
+    assign probe_empty = regs_commit_applied[c] && regs_active_cfg[c].probe_enable
+        && (regs_active_cfg[c].probe_length == '0);
+    assign probe_done = probe_empty
+        || (monitor_regs_probe.done && (monitor_regs_probe.channel == channel_t'(c)));
+    assign probe_sum = probe_empty ? '0 : monitor_regs_probe.sum;
 
     pg_apb_channel u_channel (
         .clk                       (clk),
@@ -238,7 +246,7 @@ module pg_apb_regs
         .monitor_regs_lock_state   (monitor_regs_lock_state[c]),
         .monitor_regs_probe_running(monitor_regs_probe_running[c]),
         .monitor_regs_probe_done   (probe_done),
-        .monitor_regs_probe_sum    (monitor_regs_probe.sum),
+        .monitor_regs_probe_sum    (probe_sum),
         .channel_event             (channel_event[c])
     );
   end

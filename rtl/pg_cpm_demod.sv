@@ -34,6 +34,7 @@ module pg_cpm_demod
   // register file outputs
   chan_cfg_t [NUM_CHANNELS-1:0] regs_active_cfg;
   profile_t [PROFILES-1:0] regs_profiles;
+  profile_header_t [PROFILES-1:0] regs_profile_headers;
   logic [NUM_CHANNELS-1:0] regs_sched_hold;
   logic [NUM_CHANNELS-1:0] regs_context_start;
   logic [NUM_CHANNELS-1:0] regs_commit_applied;
@@ -253,12 +254,17 @@ module pg_cpm_demod
       .vit_egress_decision (vit_egress_decision)
   );
 
+  for (genvar p = 0; p < PROFILES; p++) begin : g_profile_header
+    assign regs_profile_headers[p] = regs_profiles[p].header;
+  end
+
   pg_error_detectors #(
       .COHERENT(COHERENT)
   ) u_error_detectors (
       .clk                  (clk),
       .rst_n                (reset_sync_n),
       .regs_active_cfg      (regs_active_cfg),
+      .regs_profile_headers (regs_profile_headers),
       .mf_bmu_valid         (mf_bmu_valid),
       .mf_bmu_job           (mf_bmu_job),
       .mf_bmu_fresh         (mf_bmu_fresh),

@@ -3,20 +3,21 @@ module pg_error_detectors
 #(
     parameter bit COHERENT = 1'b1
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  chan_cfg_t   [NUM_CHANNELS-1:0] regs_active_cfg,
-    input  logic                           mf_bmu_valid,
-    input  job_t                           mf_bmu_job,
-    input  mf_outputs_t                    mf_bmu_fresh,
-    input  mf_outputs_t                    mf_bmu_prev,
-    input  logic                           vit_det_valid,
-    input  job_t                           vit_det_job,
-    input  depth_one_t                     vit_det_branch,
-    output logic                           det_loop_valid,
-    output job_t                           det_loop_job,
-    output logic                           det_loop_errors_valid,
-    output errors_t                        det_loop_errors
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  chan_cfg_t       [NUM_CHANNELS-1:0] regs_active_cfg,
+    input  profile_header_t [    PROFILES-1:0] regs_profile_headers,
+    input  logic                               mf_bmu_valid,
+    input  job_t                               mf_bmu_job,
+    input  mf_outputs_t                        mf_bmu_fresh,
+    input  mf_outputs_t                        mf_bmu_prev,
+    input  logic                               vit_det_valid,
+    input  job_t                               vit_det_job,
+    input  depth_one_t                         vit_det_branch,
+    output logic                               det_loop_valid,
+    output job_t                               det_loop_job,
+    output logic                               det_loop_errors_valid,
+    output errors_t                            det_loop_errors
 );
 
   localparam int unsigned QUEUE_DEPTH = 16;
@@ -171,12 +172,14 @@ module pg_error_detectors
   logic [ANGLE_W-1:0] pop_monitor_angle;
   logic pop_errors_valid;
   logic pop_first_error;
+  logic [COHERENCE_WEIGHT_W-1:0] pop_coherence_weight;
 
-  assign pop_cfg           = regs_active_cfg[vit_det_job.channel];
-  assign pop_monitor_pulse = pop_cfg.monitor_pulse;
-  assign pop_monitor_angle = vit_det_branch.angle[pop_monitor_pulse];
-  assign pop_errors_valid  = (vit_det_job.age >= JOB_AGE_W'(FIRST_ERROR_JOB));
-  assign pop_first_error   = (vit_det_job.age == JOB_AGE_W'(FIRST_ERROR_JOB));
+  assign pop_cfg              = regs_active_cfg[vit_det_job.channel];
+  assign pop_monitor_pulse    = pop_cfg.monitor_pulse;
+  assign pop_monitor_angle    = vit_det_branch.angle[pop_monitor_pulse];
+  assign pop_errors_valid     = (vit_det_job.age >= JOB_AGE_W'(FIRST_ERROR_JOB));
+  assign pop_first_error      = (vit_det_job.age == JOB_AGE_W'(FIRST_ERROR_JOB));
+  assign pop_coherence_weight = regs_profile_headers[pop_cfg.profile].coherence_weight;
 
   // stage valids
   logic valid_s1;
@@ -188,28 +191,34 @@ module pg_error_detectors
   logic valid_s7;
   logic valid_s8;
   logic valid_s9;
+  logic valid_s10;
+  logic valid_s11;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
-      valid_s6 <= 1'b0;
-      valid_s7 <= 1'b0;
-      valid_s8 <= 1'b0;
-      valid_s9 <= 1'b0;
+      valid_s1  <= 1'b0;
+      valid_s2  <= 1'b0;
+      valid_s3  <= 1'b0;
+      valid_s4  <= 1'b0;
+      valid_s5  <= 1'b0;
+      valid_s6  <= 1'b0;
+      valid_s7  <= 1'b0;
+      valid_s8  <= 1'b0;
+      valid_s9  <= 1'b0;
+      valid_s10 <= 1'b0;
+      valid_s11 <= 1'b0;
     end else begin
-      valid_s1 <= vit_det_valid;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
-      valid_s6 <= valid_s5;
-      valid_s7 <= valid_s6;
-      valid_s8 <= valid_s7;
-      valid_s9 <= valid_s8;
+      valid_s1  <= vit_det_valid;
+      valid_s2  <= valid_s1;
+      valid_s3  <= valid_s2;
+      valid_s4  <= valid_s3;
+      valid_s5  <= valid_s4;
+      valid_s6  <= valid_s5;
+      valid_s7  <= valid_s6;
+      valid_s8  <= valid_s7;
+      valid_s9  <= valid_s8;
+      valid_s10 <= valid_s9;
+      valid_s11 <= valid_s10;
     end
   end
 
@@ -223,6 +232,8 @@ module pg_error_detectors
   det_tag_t tag_s7;
   det_tag_t tag_s8;
   det_tag_t tag_s9;
+  det_tag_t tag_s10;
+  det_tag_t tag_s11;
   logic [PULSES-1:0] ted_mask_s1;
   logic [PULSES-1:0] ted_mask_s2;
   logic [PULSES-1:0] ted_mask_s3;
@@ -276,6 +287,12 @@ module pg_error_detectors
     end
     if (valid_s8) begin
       tag_s9 <= tag_s8;
+    end
+    if (valid_s9) begin
+      tag_s10 <= tag_s9;
+    end
+    if (valid_s10) begin
+      tag_s11 <= tag_s10;
     end
   end
 
@@ -604,25 +621,16 @@ module pg_error_detectors
     end
   end
 
-  // noncoherent timing error
-  logic valid_final;
-  det_tag_t tag_final;
-  errors_t errors_final;
+  // timing error of either build
+  logic signed [ERR_W-1:0] ted_error_s10;
 
   if (COHERENT) begin : g_coherent_ted
-    assign valid_final = valid_s9;
-    assign tag_final = tag_s9;
-    assign errors_final.ted = ted_error_s9;
-    assign errors_final.ped = ped_error_s9;
-    assign errors_final.fdd = fdd_error_s9;
-    assign errors_final.monitor = monitor_error_s9;
+    always_ff @(posedge clk) begin
+      if (valid_s9) begin
+        ted_error_s10 <= ted_error_s9;
+      end
+    end
   end else begin : g_noncoherent_ted
-    logic signed [ERR_W-1:0] ted_error_s10;
-    logic valid_s10;
-    det_tag_t tag_s10;
-    logic signed [ERR_W-1:0] ped_error_s10;
-    logic signed [ERR_W-1:0] fdd_error_s10;
-    logic signed [ERR_W-1:0] monitor_error_s10;
     logic [PULSES-1:0][DL_W-1:0] early_late_i;
     logic [PULSES-1:0][DL_W-1:0] early_late_q;
 
@@ -660,47 +668,90 @@ module pg_error_detectors
         .in_phase_s6(ted_sum_s6),
         .ted_error_s10(ted_error_s10)
     );
-
-    // the extra stage delays every error of the job
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        valid_s10 <= 1'b0;
-      end else begin
-        valid_s10 <= valid_s9;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (valid_s9) begin
-        tag_s10 <= tag_s9;
-        ped_error_s10 <= ped_error_s9;
-        fdd_error_s10 <= fdd_error_s9;
-        monitor_error_s10 <= monitor_error_s9;
-      end
-    end
-
-    assign valid_final = valid_s10;
-    assign tag_final = tag_s10;
-    assign errors_final.ted = ted_error_s10;
-    assign errors_final.ped = ped_error_s10;
-    assign errors_final.fdd = fdd_error_s10;
-    assign errors_final.monitor = monitor_error_s10;
   end
+
+  // lock statistics, results in stage 11
+  logic signed [ERR_W-1:0] c_ref_s11;
+  logic signed [ERR_W-1:0] c_phase_s11;
+
+  pg_det_lock_stats #(
+      .COHERENT(COHERENT),
+      .Y_W     (ON_PROJ_W),
+      .SUM_W   (TREE_W)
+  ) u_lock_stats (
+      .clk(clk),
+      .stage_valid({
+        valid_s10,
+        valid_s9,
+        valid_s8,
+        valid_s7,
+        valid_s6,
+        valid_s5,
+        valid_s4,
+        valid_s3,
+        valid_s2,
+        valid_s1,
+        vit_det_valid
+      }),
+      .ontime(head_entry.ontime),
+      .angle(vit_det_branch.angle),
+      .coherence_weight(pop_coherence_weight),
+      .ped_mask_s4(ped_mask_s4),
+      .ref_i_s5(ref_i_s5),
+      .ref_q_s5(ref_q_s5),
+      .monitor_yi_s5(monitor_yi_s5),
+      .monitor_yq_s5(monitor_yq_s5),
+      .quadrature_s6(ped_sum_s6),
+      .c_ref_s11(c_ref_s11),
+      .c_phase_s11(c_phase_s11)
+  );
+
+  // errors wait for the lock statistics
+  logic signed [ERR_W-1:0] ped_error_s10;
+  logic signed [ERR_W-1:0] fdd_error_s10;
+  logic signed [ERR_W-1:0] monitor_error_s10;
+  logic signed [ERR_W-1:0] ted_error_s11;
+  logic signed [ERR_W-1:0] ped_error_s11;
+  logic signed [ERR_W-1:0] fdd_error_s11;
+  logic signed [ERR_W-1:0] monitor_error_s11;
+
+  always_ff @(posedge clk) begin
+    if (valid_s9) begin
+      ped_error_s10     <= ped_error_s9;
+      fdd_error_s10     <= fdd_error_s9;
+      monitor_error_s10 <= monitor_error_s9;
+    end
+    if (valid_s10) begin
+      ted_error_s11     <= ted_error_s10;
+      ped_error_s11     <= ped_error_s10;
+      fdd_error_s11     <= fdd_error_s10;
+      monitor_error_s11 <= monitor_error_s10;
+    end
+  end
+
+  errors_t errors_final;
+
+  assign errors_final.ted     = ted_error_s11;
+  assign errors_final.ped     = ped_error_s11;
+  assign errors_final.fdd     = fdd_error_s11;
+  assign errors_final.monitor = monitor_error_s11;
+  assign errors_final.c_ref   = c_ref_s11;
+  assign errors_final.c_phase = c_phase_s11;
 
   // outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_loop_valid <= 1'b0;
     end else begin
-      det_loop_valid <= valid_final;
+      det_loop_valid <= valid_s11;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_final) begin
-      det_loop_job          <= tag_final.job;
-      det_loop_errors_valid <= tag_final.errors_valid;
-      if (tag_final.errors_valid) begin
+    if (valid_s11) begin
+      det_loop_job          <= tag_s11.job;
+      det_loop_errors_valid <= tag_s11.errors_valid;
+      if (tag_s11.errors_valid) begin
         det_loop_errors <= errors_final;
       end else begin
         det_loop_errors <= '0;

@@ -25,7 +25,7 @@ module pg_lock_monitor
 );
 
   localparam int unsigned SUMS = 4;
-  localparam int unsigned SUM_FREQ = 0;
+  localparam int unsigned SUM_REFERENCE = 0;
   localparam int unsigned SUM_TIMING = 1;
   localparam int unsigned SUM_PHASE = 2;
   localparam int unsigned SUM_MONITOR = 3;
@@ -34,8 +34,7 @@ module pg_lock_monitor
   localparam int unsigned HOLDOFF_W = 4;
   localparam int unsigned WINDOW_W = 16;
   localparam int unsigned THRESHOLD_W = ERR_W + 8;
-  localparam logic [HOLDOFF_W-1:0] HOLDOFF_START = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS);
-  localparam logic [HOLDOFF_W-1:0] HOLDOFF_RESEED = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS - 1);
+  localparam logic [HOLDOFF_W-1:0] HOLDOFF_JOBS = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS);
   localparam logic signed [LOCK_SUM_W-1:0] SUM_MAX = {1'b0, {(LOCK_SUM_W - 1) {1'b1}}};
   localparam logic signed [LOCK_SUM_W-1:0] SUM_MIN = {1'b1, {(LOCK_SUM_W - 1) {1'b0}}};
 
@@ -47,6 +46,8 @@ module pg_lock_monitor
   logic [NUM_CHANNELS-1:0][WINDOW_W-1:0] window_count;
   window_sum_t [NUM_CHANNELS-1:0][SUMS-1:0] window_sum;
   logic [NUM_CHANNELS-1:0] probe_running;
+  probe_select_e [NUM_CHANNELS-1:0] probe_select;
+  logic [NUM_CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_length;
   logic [NUM_CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_count;
   logic [NUM_CHANNELS-1:0][PROBE_SUM_W-1:0] probe_sum;
 
@@ -89,10 +90,8 @@ module pg_lock_monitor
   end
 
   // state read, with the initial values for job 0 of a context
-  chan_cfg_t entry_cfg;
   logic entry_context_start;
 
-  assign entry_cfg           = regs_active_cfg[det_loop_job.channel];
   assign entry_context_start = (det_loop_job.age == '0);
 
   channel_t channel_s1;
@@ -114,13 +113,13 @@ module pg_lock_monitor
       errors_valid_s1  <= det_loop_errors_valid;
       errors_s1        <= det_loop_errors;
       probe_running_s1 <= probe_running[det_loop_job.channel];
-      probe_select_s1  <= entry_cfg.probe_select;
-      probe_length_s1  <= entry_cfg.probe_length;
+      probe_select_s1  <= probe_select[det_loop_job.channel];
+      probe_length_s1  <= probe_length[det_loop_job.channel];
       probe_count_s1   <= probe_count[det_loop_job.channel];
       probe_sum_s1     <= probe_sum[det_loop_job.channel];
       if (entry_context_start) begin
         lock_state_s1   <= LOCK_FREQ_ACQ;
-        holdoff_s1      <= HOLDOFF_START;
+        holdoff_s1      <= HOLDOFF_JOBS;
         window_count_s1 <= '0;
         window_sum_s1   <= '0;
       end else begin
@@ -150,9 +149,9 @@ module pg_lock_monitor
       holdoff_next_s1 = holdoff_s1 - 1'b1;
     end
 
-    addend_s1[SUM_FREQ] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.fdd) : '0;
+    addend_s1[SUM_REFERENCE] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.c_ref) : '0;
     addend_s1[SUM_TIMING] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.ted) : '0;
-    addend_s1[SUM_PHASE] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.ped) : '0;
+    addend_s1[SUM_PHASE] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.c_phase) : '0;
     addend_s1[SUM_MONITOR] = accumulate_s1 ? LOCK_SUM_W'(errors_s1.monitor) : '0;
 
     probe_add_s1 = probe_running_s1 && errors_valid_s1 && (probe_count_s1 != probe_length_s1);
@@ -256,7 +255,7 @@ module pg_lock_monitor
     end
   end
 
-  // magnitudes and window end
+  // timing and monitor magnitudes and window end
   chan_cfg_t magnitude_cfg;
   assign magnitude_cfg = regs_active_cfg[channel_s3];
 
@@ -275,24 +274,40 @@ module pg_lock_monitor
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      channel_s4                <= channel_s3;
-      lock_state_s4             <= lock_state_s3;
-      judge_s4                  <= accumulate_s3 && (window_count_s3 == magnitude_cfg.lock_window);
-      holdoff_s4                <= holdoff_s3;
-      window_count_s4           <= window_count_s3;
-      window_sum_s4             <= window_sum_s3;
-      threshold_s4[SUM_FREQ]    <= magnitude_cfg.freq_threshold;
-      threshold_s4[SUM_TIMING]  <= magnitude_cfg.timing_threshold;
-      threshold_s4[SUM_PHASE]   <= magnitude_cfg.phase_threshold;
+      channel_s4 <= channel_s3;
+      lock_state_s4 <= lock_state_s3;
+      judge_s4 <= accumulate_s3 && (window_count_s3 == magnitude_cfg.lock_window);
+      holdoff_s4 <= holdoff_s3;
+      window_count_s4 <= window_count_s3;
+      window_sum_s4 <= window_sum_s3;
+      threshold_s4[SUM_REFERENCE] <= magnitude_cfg.freq_threshold;
+      threshold_s4[SUM_TIMING] <= magnitude_cfg.timing_threshold;
+      threshold_s4[SUM_PHASE] <= magnitude_cfg.phase_threshold;
       threshold_s4[SUM_MONITOR] <= magnitude_cfg.false_threshold;
-      probe_running_s4          <= probe_running_s3;
-      probe_done_s4             <= probe_done_s3;
-      probe_count_s4            <= probe_count_s3;
-      probe_sum_s4              <= probe_sum_s3;
+      probe_running_s4 <= probe_running_s3;
+      probe_done_s4 <= probe_done_s3;
+      probe_count_s4 <= probe_count_s3;
+      probe_sum_s4 <= probe_sum_s3;
       for (int k = 0; k < SUMS; k++) begin
         magnitude_s4[k] <= window_sum_s3[k][LOCK_SUM_W-1] ? -window_sum_s3[k] : window_sum_s3[k];
       end
     end
+  end
+
+  // the frequency and phase thresholds are signed and meet the signed sums,
+  // the timing and false-lock thresholds are unsigned and meet magnitudes
+  logic [SUMS-1:0] below_s4;
+  window_sum_t reference_threshold_s4;
+  window_sum_t phase_threshold_s4;
+
+  assign reference_threshold_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_REFERENCE]));
+  assign phase_threshold_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_PHASE]));
+
+  always_comb begin
+    below_s4[SUM_REFERENCE] = window_sum_s4[SUM_REFERENCE] < reference_threshold_s4;
+    below_s4[SUM_TIMING] = magnitude_s4[SUM_TIMING] < LOCK_SUM_W'(threshold_s4[SUM_TIMING]);
+    below_s4[SUM_PHASE] = window_sum_s4[SUM_PHASE] < phase_threshold_s4;
+    below_s4[SUM_MONITOR] = magnitude_s4[SUM_MONITOR] < LOCK_SUM_W'(threshold_s4[SUM_MONITOR]);
   end
 
   // threshold compares
@@ -320,9 +335,7 @@ module pg_lock_monitor
       probe_done_s5    <= probe_done_s4;
       probe_count_s5   <= probe_count_s4;
       probe_sum_s5     <= probe_sum_s4;
-      for (int k = 0; k < SUMS; k++) begin
-        below_s5[k] <= (magnitude_s4[k] < LOCK_SUM_W'(threshold_s4[k]));
-      end
+      below_s5         <= below_s4;
     end
   end
 
@@ -336,11 +349,12 @@ module pg_lock_monitor
   logic lock_event_s5;
   logic loss_event_s5;
 
-  assign freq_good_s5   = below_s5[SUM_FREQ];
+  assign freq_good_s5   = !below_s5[SUM_REFERENCE];
   assign timing_good_s5 = below_s5[SUM_TIMING];
-  assign phase_good_s5  = COHERENT ? below_s5[SUM_PHASE] : 1'b1;
+  assign phase_good_s5  = COHERENT ? !below_s5[SUM_PHASE] : 1'b1;
   assign false_lock_s5  = !below_s5[SUM_MONITOR] && timing_good_s5;
 
+  // state 0 lasts exactly one window and never re-seeds
   always_comb begin
     lock_state_next_s5 = lock_state_s5;
     reseed_s5          = 1'b0;
@@ -349,21 +363,25 @@ module pg_lock_monitor
     if (judge_s5) begin
       unique case (lock_state_s5)
         LOCK_FREQ_ACQ: begin
-          if (freq_good_s5) begin
-            lock_state_next_s5 = LOCK_FREQ_FINE;
-          end
+          lock_state_next_s5 = LOCK_FREQ_FINE;
         end
         LOCK_FREQ_FINE: begin
-          if (freq_good_s5) begin
+          if (false_lock_s5) begin
+            reseed_s5 = 1'b1;
+          end else if (freq_good_s5) begin
             lock_state_next_s5 = LOCK_SYNC_ACQ;
           end
         end
         LOCK_SYNC_ACQ: begin
           if (false_lock_s5) begin
             reseed_s5 = 1'b1;
+          end else if (!freq_good_s5) begin
+            lock_state_next_s5 = LOCK_FREQ_ACQ;
           end else if (timing_good_s5 && phase_good_s5) begin
             lock_state_next_s5 = LOCK_TRACK;
             lock_event_s5      = 1'b1;
+          end else if (!phase_good_s5) begin
+            lock_state_next_s5 = LOCK_FREQ_FINE;
           end
         end
         LOCK_TRACK: begin
@@ -371,6 +389,9 @@ module pg_lock_monitor
             reseed_s5          = 1'b1;
             loss_event_s5      = 1'b1;
             lock_state_next_s5 = LOCK_SYNC_ACQ;
+          end else if (!freq_good_s5) begin
+            loss_event_s5      = 1'b1;
+            lock_state_next_s5 = LOCK_FREQ_ACQ;
           end else if (!timing_good_s5 || !phase_good_s5) begin
             loss_event_s5      = 1'b1;
             lock_state_next_s5 = LOCK_SYNC_ACQ;
@@ -397,7 +418,7 @@ module pg_lock_monitor
     if (valid_s5) begin
       channel_s6       <= channel_s5;
       lock_state_s6    <= lock_state_next_s5;
-      holdoff_s6       <= reseed_s5 ? HOLDOFF_RESEED : holdoff_s5;
+      holdoff_s6       <= reseed_s5 ? HOLDOFF_JOBS : holdoff_s5;
       window_count_s6  <= judge_s5 ? '0 : window_count_s5;
       window_sum_s6    <= judge_s5 ? '0 : window_sum_s5;
       reseed_s6        <= reseed_s5;
@@ -421,11 +442,13 @@ module pg_lock_monitor
       holdoff       <= '0;
       window_count  <= '0;
       probe_running <= '0;
+      probe_select  <= {NUM_CHANNELS{PROBE_TED}};
+      probe_length  <= '0;
       probe_count   <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
-          holdoff[c]      <= HOLDOFF_START;
+          holdoff[c]      <= HOLDOFF_JOBS;
           window_count[c] <= '0;
         end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
           holdoff[c]      <= holdoff_s6;
@@ -438,8 +461,16 @@ module pg_lock_monitor
           lock_state[c] <= lock_state_s6;
         end
 
-        if (commit_applied_r1[c]) begin
-          probe_running[c] <= regs_active_cfg[c].probe_enable;
+        // a commit with the probe enabled restarts it, and a context start
+        // without one ends it with no probe-done event. A probe of length zero
+        // completes in the register file at its commit.
+        if (commit_applied_r1[c] && regs_active_cfg[c].probe_enable) begin
+          probe_running[c] <= (regs_active_cfg[c].probe_length != '0);
+          probe_select[c]  <= regs_active_cfg[c].probe_select;
+          probe_length[c]  <= regs_active_cfg[c].probe_length;
+          probe_count[c]   <= '0;
+        end else if (loop_monitor_context_start[c]) begin
+          probe_running[c] <= 1'b0;
           probe_count[c]   <= '0;
         end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
           probe_running[c] <= probe_running_s6;
@@ -457,7 +488,8 @@ module pg_lock_monitor
         window_sum[c] <= window_sum_s6;
       end
 
-      if (commit_applied_r1[c]) begin
+      if (loop_monitor_context_start[c]
+          || (commit_applied_r1[c] && regs_active_cfg[c].probe_enable)) begin
         probe_sum[c] <= '0;
       end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
         probe_sum[c] <= probe_sum_s6;

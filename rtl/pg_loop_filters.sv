@@ -35,6 +35,15 @@ module pg_loop_filters
   localparam logic signed [GAIN_W:0] INTEGRATOR_MAX = (GAIN_W + 1)'((64'sd1 <<< (GAIN_W - 1)) - 1);
   localparam logic signed [GAIN_W:0] INTEGRATOR_MIN = -(GAIN_W + 1)'(64'sd1 <<< (GAIN_W - 1));
 
+  // loop controls of one job
+  typedef struct packed {
+    logic timing_update;
+    logic freq_update;
+    logic phase_update;
+    logic second_order;
+    logic integrator_clear;
+  } loop_control_t;
+
   // fields whose change at a commit starts a new context
   typedef struct packed {
     logic enable;
@@ -160,34 +169,36 @@ module pg_loop_filters
   end
 
   // loop enables and gain selection from the lock state read at entry
+  // a running probe of the FDD also freezes the phase loop, which would
+  // otherwise absorb the offset that the probe measures
   chan_cfg_t select_cfg;
   logic tracking_s1;
   logic freq_tracking_s1;
-  logic timing_update_s1;
-  logic freq_update_s1;
-  logic phase_update_s1;
+  logic probe_ted_s1;
+  logic probe_ped_s1;
+  logic probe_fdd_s1;
+  loop_control_t control_s1;
 
   assign select_cfg = regs_active_cfg[job_s1.channel];
   assign tracking_s1 = (monitor_loop_lock_state_s1 == LOCK_TRACK);
   assign freq_tracking_s1 = (monitor_loop_lock_state_s1 != LOCK_FREQ_ACQ);
+  assign probe_ted_s1 = monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_TED);
+  assign probe_ped_s1 = monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_PED);
+  assign probe_fdd_s1 = monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_FDD);
 
   always_comb begin
-    timing_update_s1 = errors_valid_s1
-        && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_TED));
-    freq_update_s1 = errors_valid_s1
-        && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_FDD))
+    control_s1.timing_update = errors_valid_s1 && !probe_ted_s1;
+    control_s1.freq_update = errors_valid_s1 && !probe_fdd_s1
         && (!COHERENT || (monitor_loop_lock_state_s1 == LOCK_FREQ_ACQ)
             || (monitor_loop_lock_state_s1 == LOCK_FREQ_FINE));
-    phase_update_s1 = COHERENT && errors_valid_s1
-        && !(monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_PED))
-        && ((monitor_loop_lock_state_s1 == LOCK_SYNC_ACQ)
-            || (monitor_loop_lock_state_s1 == LOCK_TRACK));
+    control_s1.phase_update = COHERENT && errors_valid_s1 && !probe_ped_s1 && !probe_fdd_s1
+        && (monitor_loop_lock_state_s1 != LOCK_FREQ_ACQ);
+    control_s1.second_order = !tracking_s1 || select_cfg.phase_second_order;
+    control_s1.integrator_clear = (monitor_loop_lock_state_s1 == LOCK_FREQ_ACQ);
   end
 
   job_t job_s2;
-  logic timing_update_s2;
-  logic freq_update_s2;
-  logic phase_update_s2;
+  loop_control_t control_s2;
   logic signed [ERR_W-1:0] ted_error_s2;
   logic signed [ERR_W-1:0] fdd_error_s2;
   logic signed [ERR_W-1:0] ped_error_s2;
@@ -199,9 +210,7 @@ module pg_loop_filters
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       job_s2 <= job_s1;
-      timing_update_s2 <= timing_update_s1;
-      freq_update_s2 <= freq_update_s1;
-      phase_update_s2 <= phase_update_s1;
+      control_s2 <= control_s1;
       ted_error_s2 <= ted_error_s1;
       fdd_error_s2 <= fdd_error_s1;
       ped_error_s2 <= ped_error_s1;
@@ -270,22 +279,22 @@ module pg_loop_filters
   job_t job_s3;
   job_t job_s4;
   job_t job_s5;
-  logic [2:0] update_s3;
-  logic [2:0] update_s4;
-  logic [2:0] update_s5;
+  loop_control_t control_s3;
+  loop_control_t control_s4;
+  loop_control_t control_s5;
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      job_s3    <= job_s2;
-      update_s3 <= {timing_update_s2, freq_update_s2, phase_update_s2};
+      job_s3     <= job_s2;
+      control_s3 <= control_s2;
     end
     if (valid_s3) begin
-      job_s4    <= job_s3;
-      update_s4 <= update_s3;
+      job_s4     <= job_s3;
+      control_s4 <= control_s3;
     end
     if (valid_s4) begin
-      job_s5    <= job_s4;
-      update_s5 <= update_s4;
+      job_s5     <= job_s4;
+      control_s5 <= control_s4;
     end
   end
 
@@ -296,7 +305,6 @@ module pg_loop_filters
 
   chan_cfg_t read_state_cfg;
   logic context_start_s4;
-  logic second_order_s5;
   logic [PHASE_W-1:0] freq_s5;
   logic [PHASE_W-1:0] phase_s5;
   logic signed [GAIN_W-1:0] integrator_s5;
@@ -307,7 +315,6 @@ module pg_loop_filters
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      second_order_s5 <= read_state_cfg.phase_second_order;
       if (context_start_s4) begin
         freq_s5       <= read_state_cfg.freq_init;
         phase_s5      <= '0;
@@ -324,7 +331,6 @@ module pg_loop_filters
 
   // clamp, frequency, integrator and proportional phase
   job_t job_s6;
-  logic second_order_s6;
   logic phase_update_s6;
   logic signed [CLAMP_W-1:0] timing_clamped_s6;
   logic [PHASE_W-1:0] freq_s6;
@@ -334,10 +340,9 @@ module pg_loop_filters
   always_ff @(posedge clk) begin
     if (valid_s5) begin
       job_s6          <= job_s5;
-      second_order_s6 <= second_order_s5;
-      phase_update_s6 <= update_s5[0];
+      phase_update_s6 <= control_s5.phase_update;
 
-      if (!update_s5[2]) begin
+      if (!control_s5.timing_update) begin
         timing_clamped_s6 <= '0;
       end else if (timing_gain_s5 > CLAMP_MAX) begin
         timing_clamped_s6 <= CLAMP_MAX[CLAMP_W-1:0];
@@ -347,11 +352,13 @@ module pg_loop_filters
         timing_clamped_s6 <= timing_gain_s5[CLAMP_W-1:0];
       end
 
-      freq_s6 <= update_s5[1] ? freq_s5 + freq_gain_s5 : freq_s5;
+      freq_s6 <= control_s5.freq_update ? freq_s5 + freq_gain_s5 : freq_s5;
 
-      phase_partial_s6 <= update_s5[0] ? phase_s5 + phase_gain_s5 : phase_s5;
+      phase_partial_s6 <= control_s5.phase_update ? phase_s5 + phase_gain_s5 : phase_s5;
 
-      if (!(update_s5[0] && second_order_s5)) begin
+      if (control_s5.integrator_clear) begin
+        integrator_s6 <= '0;
+      end else if (!(control_s5.phase_update && control_s5.second_order)) begin
         integrator_s6 <= integrator_s5;
       end else if (integrator_sum_s5 > INTEGRATOR_MAX) begin
         integrator_s6 <= INTEGRATOR_MAX[GAIN_W-1:0];
@@ -363,7 +370,8 @@ module pg_loop_filters
     end
   end
 
-  // re-seed jump and integral phase term
+  // re-seed jump and integral phase term, which a first-order loop holds but
+  // still adds
   chan_cfg_t jump_cfg;
   assign jump_cfg = regs_active_cfg[job_s6.channel];
 
@@ -378,8 +386,7 @@ module pg_loop_filters
       apply_s7.freq <= freq_s6;
       apply_s7.timing_delta  <= TIMING_DELTA_W'(timing_clamped_s6)
           + (monitor_loop_reseed_s6 ? TIMING_DELTA_W'(jump_cfg.reseed_jump) : '0);
-      apply_s7.phase         <= (phase_update_s6 && second_order_s6)
-          ? phase_partial_s6 + integrator_s6 : phase_partial_s6;
+      apply_s7.phase <= phase_update_s6 ? phase_partial_s6 + integrator_s6 : phase_partial_s6;
     end
   end
 

@@ -76,6 +76,8 @@ package pg_pkg;
   localparam int unsigned GAIN_MANT_W = 16;
   localparam int unsigned GAIN_SHIFT_W = 5;
   localparam int unsigned MON_Q_W = 20;
+  localparam int unsigned COHERENCE_WEIGHT_W = 5;
+  localparam int unsigned COHERENCE_WEIGHT_FRAC_W = 3;
   localparam int unsigned LOCK_SUM_W = 40;
   localparam int unsigned PROBE_SUM_W = 48;
   localparam int unsigned PROBE_COUNT_W = 16;
@@ -197,6 +199,7 @@ package pg_pkg;
   } branch_t;
 
   typedef struct packed {
+    logic [COHERENCE_WEIGHT_W-1:0] coherence_weight;
     logic [ANGLE_W-1:0] tilt_step;
     logic [4:0] num_states;
     logic [1:0] bits_per_symbol;
@@ -231,6 +234,8 @@ package pg_pkg;
     logic signed [ERR_W-1:0] ped;
     logic signed [ERR_W-1:0] fdd;
     logic signed [ERR_W-1:0] monitor;
+    logic signed [ERR_W-1:0] c_ref;
+    logic signed [ERR_W-1:0] c_phase;
   } errors_t;
 
   // loop outputs of one job, applied by the front end three jobs later

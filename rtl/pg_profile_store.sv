@@ -27,9 +27,10 @@ module pg_profile_store
     // header
     always_ff @(posedge clk) begin
       if (profile_selected && (profile_word == 7'd0)) begin
-        regs_profiles[p].header.bits_per_symbol <= profile_write_data[1:0];
-        regs_profiles[p].header.num_states      <= profile_write_data[6:2];
-        regs_profiles[p].header.tilt_step       <= profile_write_data[11:8];
+        regs_profiles[p].header.bits_per_symbol  <= profile_write_data[1:0];
+        regs_profiles[p].header.num_states       <= profile_write_data[6:2];
+        regs_profiles[p].header.tilt_step        <= profile_write_data[11:8];
+        regs_profiles[p].header.coherence_weight <= profile_write_data[16:12];
       end
     end
 
@@ -68,6 +69,7 @@ module pg_profile_store
     always_comb begin
       word_view[p] = '0;
       word_view[p][0] = APB_DATA_W'({
+        regs_profiles[p].header.coherence_weight,
         regs_profiles[p].header.tilt_step,
         1'b0,
         regs_profiles[p].header.num_states,

@@ -7,6 +7,7 @@ dv/checkers/pg_egress_checker.sv
 dv/checkers/pg_error_detectors_checker.sv
 dv/checkers/pg_front_end_checker.sv
 dv/checkers/pg_ingress_checker.sv
+dv/checkers/pg_lock_monitor_checker.sv
 dv/checkers/pg_loop_filters_checker.sv
 dv/checkers/pg_mf_bank_checker.sv
 dv/checkers/pg_scheduler_checker.sv

@@ -14,7 +14,16 @@ module pg_loop_filters_checker
     input logic          [NUM_CHANNELS-1:0]      monitor_regs_false_lock,
     input logic          [NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
     input logic          [NUM_CHANNELS-1:0]      monitor_regs_probe_running,
-    input probe_result_t                         monitor_regs_probe
+    input probe_result_t                         monitor_regs_probe,
+    input logic                                  valid_s1,
+    input lock_state_e                           lock_state_s1,
+    input logic                                  probe_running_s1,
+    input probe_select_e                         probe_select_s1,
+    input logic                                  phase_update_s1,
+    input logic                                  freq_update_s1,
+    input logic                                  valid_s5,
+    input logic                                  integrator_clear_s5,
+    input logic signed   [            31:0]      integrator_s6
 );
 
   localparam int unsigned WRITE_BACK_CYCLES = 32;
@@ -24,8 +33,8 @@ module pg_loop_filters_checker
     unique case (from)
       2'(LOCK_FREQ_ACQ): return to == 2'(LOCK_FREQ_FINE);
       2'(LOCK_FREQ_FINE): return to == 2'(LOCK_SYNC_ACQ);
-      2'(LOCK_SYNC_ACQ): return to == 2'(LOCK_TRACK);
-      2'(LOCK_TRACK): return to == 2'(LOCK_SYNC_ACQ);
+      2'(LOCK_SYNC_ACQ): return to != 2'(LOCK_SYNC_ACQ);
+      2'(LOCK_TRACK): return (to == 2'(LOCK_SYNC_ACQ)) || (to == 2'(LOCK_FREQ_ACQ));
     endcase
   endfunction
 
@@ -112,10 +121,9 @@ module pg_loop_filters_checker
         monitor_regs_lock_state[c]
     ) == 2'(LOCK_TRACK)));
 
-    false_lock_after_frequency_lock :
+    no_false_lock_in_frequency_acquisition :
     assert property (@(posedge clk) disable iff (!rst_n)
-      monitor_regs_false_lock[c] |-> ((lock_state_r1[c] == 2'(LOCK_SYNC_ACQ))
-                                      || (lock_state_r1[c] == 2'(LOCK_TRACK))));
+      monitor_regs_false_lock[c] |-> (lock_state_r1[c] != 2'(LOCK_FREQ_ACQ)));
 
     no_events_while_probing :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -138,6 +146,21 @@ module pg_loop_filters_checker
     monitor_regs_probe.done |-> (probe_running_r1[monitor_regs_probe.channel]
                                  && !monitor_regs_probe_running[monitor_regs_probe.channel]));
 
+  // phase loop
+  integrator_cleared_in_frequency_acquisition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && integrator_clear_s5) |=> (integrator_s6 == '0));
+
+  phase_held_in_frequency_acquisition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s1 && (lock_state_s1 == LOCK_FREQ_ACQ)) |-> !phase_update_s1);
+
+  phase_frozen_by_ped_and_fdd_probes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s1 && probe_running_s1
+     && ((probe_select_s1 == PROBE_PED) || (probe_select_s1 == PROBE_FDD)))
+      |-> (!phase_update_s1 && ((probe_select_s1 == PROBE_PED) || !freq_update_s1)));
+
   loss_not_with_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
     (monitor_regs_lock & monitor_regs_loss) == '0);
@@ -158,5 +181,14 @@ bind pg_loop_filters pg_loop_filters_checker u_loop_filters_checker (
     .monitor_regs_false_lock   (monitor_regs_false_lock),
     .monitor_regs_lock_state   (monitor_regs_lock_state),
     .monitor_regs_probe_running(monitor_regs_probe_running),
-    .monitor_regs_probe        (monitor_regs_probe)
+    .monitor_regs_probe        (monitor_regs_probe),
+    .valid_s1                  (valid_s1),
+    .lock_state_s1             (monitor_loop_lock_state_s1),
+    .probe_running_s1          (monitor_loop_probe_running_s1),
+    .probe_select_s1           (monitor_loop_probe_select_s1),
+    .phase_update_s1           (control_s1.phase_update),
+    .freq_update_s1            (control_s1.freq_update),
+    .valid_s5                  (valid_s5),
+    .integrator_clear_s5       (control_s5.integrator_clear),
+    .integrator_s6             (integrator_s6)
 );

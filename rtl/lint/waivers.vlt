@@ -25,3 +25,18 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_error_detectors.sv" -match "*vit_det_
 // low bits dropped by the rounding shift and the top bits cleared by saturation
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_project.sv" -match "*sum_r3*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_project.sv" -match "*rounded*"
+
+// the trellis ignores the coherence weight of the profile header
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_viterbi.sv" -match "*input_header*"
+
+// gain registers hold their fields in bits 20:0 of the written word
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_apb_channel.sv" -match "*'word'*"
+
+// low bits dropped by the rounding shift of the reference correlations
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*_product_s7*"
+
+// the noncoherent build forms no phase coherence, so the on-time outputs, angles and PED sum go unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'ontime'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'angle'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'ped_mask_s4'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'quadrature_s6'*"
