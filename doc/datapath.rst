@@ -345,9 +345,10 @@ with 3 fraction bits). The best path of a trellis whose branches from one
 state are ``2 pi h`` apart re-aligns with the received phase every symbol,
 so on noise its phase error is spread over only ``+-pi h`` and the plain
 difference of magnitudes is biased positive. Weighting the quadrature part
-by ``cot(pi h / 2)`` removes that bias. The generator writes ``K = 8``
-(1.0) for ``h = 1/2`` and ``K = 20`` (2.5, just above ``cot(pi/8) = 2.414``)
-for ``h = 1/4``.
+by about ``cot(pi h / 2)`` removes that bias. The generator writes ``K = 8``
+(1.0) for ``h = 1/2`` and ``K = 16`` (2.0) for ``h = 1/4``. The latter is
+below ``cot(pi/8) = 2.414`` because the phase jitter of a locked loop at
+Es/N0 10 to 12 dB already makes both statistics negative at a weight of 2.5.
 
 Lock monitor
 ------------

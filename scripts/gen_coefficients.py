@@ -41,9 +41,9 @@ TUNING = {
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=256,
                          freq_level=100, timing_limit=0.1, false_level=None)),
     "2rc_h14": dict(
-        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=256,
-                      freq_level=1200, phase_level=7000, timing_limit=0.1, false_level=None),
-        noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=256,
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=512,
+                      freq_level=150, phase_level=1200, timing_limit=0.1, false_level=None),
+        noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=512,
                          freq_level=None, timing_limit=0.1, false_level=None)),
     # the false-lock monitor of 3RC needs pulse 1 and a long window
     "3rc_h12": dict(
@@ -52,6 +52,12 @@ TUNING = {
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=4096,
                          freq_level=None, timing_limit=0.1, false_level=150000 / 4096)),
 }
+
+# Weight of the quadrature parts of c_ref and c_phase, 3 fraction bits. For
+# h = 1/4 it is 2.0 rather than cot(pi/8) = 2.41, because the phase jitter of
+# a locked loop at 10 to 12 dB already pushes the locked statistics negative
+# at 2.5.
+COHERENCE_WEIGHT = {"gmsk": 8, "2rc_h14": 16, "3rc_h12": 8}
 
 RESEED_JUMP = 0x10000
 WAIVED = 0x80000000
@@ -418,9 +424,9 @@ def quantise_taps(comps):
     return taps, scale
 
 
-def profile_words(trellis, taps):
+def profile_words(trellis, taps, weight):
     words = []
-    header = trellis["bps"] | (trellis["states"] << 2) | (trellis["tilt"] << 8)
+    header = trellis["bps"] | (trellis["states"] << 2) | (trellis["tilt"] << 8) | (weight << 12)
     words.append((0x000, header))
     for p in range(4):
         for t in range(0, TAPS, 2):
@@ -628,7 +634,7 @@ def build_mode(name, outdir, log):
     trellis = build_trellis(comps, mode)
     check_trellis(trellis, mode["m"])
     taps, scale = quantise_taps(comps)
-    words = profile_words(trellis, taps)
+    words = profile_words(trellis, taps, COHERENCE_WEIGHT[name])
     errors, lam = noiseless_check(q, taps, trellis, mode, rng)
     if errors:
         raise RuntimeError("%s: %d errors on noiseless data" % (name, errors))
@@ -727,7 +733,8 @@ def build_mode(name, outdir, log):
     def level(value, window):
         if value is None:
             return "0x%08x" % WAIVED
-        return "%d" % round(value * window)
+        register = round(value * window)
+        return "%d" % register if register >= 0 else "0x%08x" % (register & 0xFFFFFFFF)
 
     for suffix, tuning, kp_timing in (("", coherent, ted_q), ("_nc", noncoherent, nc_q)):
         window = tuning["window"]

@@ -59,6 +59,7 @@ FloatProfile load_float_profile(const std::string& path) {
   p.bits_per_symbol = static_cast<int>(words[0] & 3);
   p.states = static_cast<int>((words[0] >> 2) & 31);
   p.tilt_step = static_cast<int>((words[0] >> 8) & 15);
+  p.coherence_weight = static_cast<double>((words[0] >> 12) & 31) / 8.0;
   for (int pulse = 0; pulse < 4; ++pulse) {
     for (int t = 0; t < 20; ++t) {
       uint32_t w = words[1 + 10 * pulse + t / 2];
@@ -165,15 +166,15 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
   const std::string suffix = "_sps" + std::to_string(sps);
   const std::string timing = coherent ? "gamma_timing_" : "gamma_timing_nc_";
   const std::string freq = coherent ? "gamma_freq_" : "gamma_freq_nc_";
-  const std::string phase = second_order ? "gamma_phase2_" : "gamma_phase_";
   const double word = 4294967296.0;
   const char* stages[] = {"acq", "trk"};
   for (int g = 0; g < 2; ++g) {
     const std::string stage = stages[g];
     c.timing_gain[g] = loop.number(timing + stage + suffix) / 65536.0;
     c.freq_gain[g] = loop.number(freq + stage + suffix) / word;
-    c.phase_gain[g] = loop.number(phase + stage) / word;
-    c.phint_gain[g] = second_order ? loop.number("gamma_phint2_" + stage) / word : 0.0;
+    const bool integral = g == 0 || second_order;
+    c.phase_gain[g] = loop.number((integral ? "gamma_phase2_" : "gamma_phase_") + stage) / word;
+    c.phint_gain[g] = integral ? loop.number("gamma_phint2_" + stage) / word : 0.0;
   }
 
   // register values, the frequency and phase thresholds read as signed
@@ -352,7 +353,8 @@ void FloatModel::run_job(double position, int64_t highest) {
       }
       e_ted = config_.coherent ? slope.real() : (std::conj(depth_reference) * slope).real() / 32768.0;
       e_ped = correlation.imag();
-      c_phase = std::fabs(correlation.real()) - std::fabs(correlation.imag());
+      c_phase = std::clamp(std::fabs(correlation.real()) - profile_.coherence_weight * std::fabs(correlation.imag()),
+                           -8388608.0, 8388607.0);
 
       int f = config_.fdd_pulse;
       Complex x0 = previous_.mid;
@@ -367,7 +369,7 @@ void FloatModel::run_job(double position, int64_t highest) {
       Complex y = rotate(previous_.ontime[m], angle[m]);
       e_mon = (std::conj(monitor_ref_) * dy).real() / 65536.0;
       Complex v = std::conj(monitor_ref_) * y / 65536.0;
-      c_ref = v.real() - std::fabs(v.imag());
+      c_ref = std::clamp(v.real() - profile_.coherence_weight * std::fabs(v.imag()), -8388608.0, 8388607.0);
       monitor_ref_ += (y - monitor_ref_) / 8.0;
     }
     previous_ = fresh;
@@ -391,7 +393,10 @@ void FloatModel::run_job(double position, int64_t highest) {
       if (lock_ == 0) {
         lock_ = 3;
       } else if (lock_ == 3) {
-        if (frequency_good) lock_ = 1;
+        if (false_lock)
+          reseed = true;
+        else if (frequency_good)
+          lock_ = 1;
       } else if (lock_ == 1) {
         if (false_lock) {
           reseed = true;
@@ -400,6 +405,8 @@ void FloatModel::run_job(double position, int64_t highest) {
         } else if (timing_good && phase_good) {
           lock_ = 2;
           ++lock_events_;
+        } else if (!phase_good) {
+          lock_ = 3;
         }
       } else {
         if (false_lock) {
@@ -416,7 +423,7 @@ void FloatModel::run_job(double position, int64_t highest) {
       }
       if (reseed) {
         ++false_locks_;
-        holdoff_ = 8;
+        holdoff_ = 9;
       }
       window_sums_.push_back({n, state, sum_reference_, sum_timing_, sum_phase_, sum_monitor_});
       count_ = 0;
@@ -433,14 +440,11 @@ void FloatModel::run_job(double position, int64_t highest) {
     out.delta = std::clamp(config_.timing_gain[g] * e_ted, -1.0, 1.0);
     if (state == 0 || state == 3 || !config_.coherent)
       out.nu = wrap_cycles(previous.nu + config_.freq_gain[f] * e_fdd + 0.5) - 0.5;
+    // second order during acquisition, in tracking a first-order loop keeps adding its integrator
     if (state != 0 && config_.coherent) {
-      double proportional = config_.phase_gain[g] * e_ped;
-      if (config_.phase_second_order) {
+      if (state != 2 || config_.phase_second_order)
         integrator_ = std::clamp(integrator_ + config_.phint_gain[g] * e_ped, -0.5, 0.5);
-        out.theta = wrap_cycles(previous.theta + proportional + integrator_);
-      } else {
-        out.theta = wrap_cycles(previous.theta + proportional);
-      }
+      out.theta = wrap_cycles(previous.theta + config_.phase_gain[g] * e_ped + integrator_);
     }
   }
   if (state == 0) integrator_ = 0.0;

@@ -21,6 +21,7 @@ struct FloatProfile {
   int bits_per_symbol = 1;
   int states = 1;
   int tilt_step = 0;
+  double coherence_weight = 0.0;
   std::array<std::array<double, 20>, 4> taps{};
   std::array<std::array<FloatBranch, 4>, 16> table{};
 };
