@@ -76,9 +76,9 @@ path                                           coherent   noncoherent
 grant to filter-line samples (FIFO latency 4)  31         31
 filter line to filter outputs                  17         17
 filter outputs to depth-one branch             20         25
-depth-one branch to errors                     10         11
+depth-one branch to errors                     12         12
 errors to write-back                           8          8
-grant to write-back                            86         92
+grant to write-back                            88         93
 =============================================  =========  ============
 
 The grant-to-write-back latency stays well under the 160 cycles that the
