@@ -391,7 +391,8 @@ false lock        ``|Sm| >= false_threshold`` and timing good
 
 The first row of the following table that matches the state and the
 conditions decides the result. A window that shows false lock re-seeds the
-timing in every state.
+timing in states 3, 1 and 2. State 0 never re-seeds, because its window runs
+the FDD at the acquisition gain and its TED sums carry little information.
 
 =========  ========================================  =========================
 state      condition                                 result

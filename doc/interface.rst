@@ -138,15 +138,15 @@ offset    name                  access  reset       description
 0x2C      ``GAIN_PHINT_TRK``    RW      0           integral phase gain
 0x30      ``LOCK_WINDOW``       RW      64          window length, symbols,
                                                     bits 15:0
-0x34      ``FREQ_THRESHOLD``    RW      0xFFFFFFFF  reference coherence sum
+0x34      ``FREQ_THRESHOLD``    RW      0x7FFFFFFF  reference coherence sum
                                                     at or above it is
-                                                    frequency good, unsigned
+                                                    frequency good, signed
 0x38      ``TIMING_THRESHOLD``  RW      0           TED sum magnitude below
                                                     it is timing good,
                                                     unsigned
-0x3C      ``PHASE_THRESHOLD``   RW      0xFFFFFFFF  phase coherence sum at or
+0x3C      ``PHASE_THRESHOLD``   RW      0x7FFFFFFF  phase coherence sum at or
                                                     above it is phase good,
-                                                    unsigned
+                                                    signed
 0x40      ``FALSE_THRESHOLD``   RW      0xFFFFFFFF  monitor TED sum magnitude
                                                     at or above it is false
                                                     lock, unsigned
