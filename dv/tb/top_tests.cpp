@@ -27,29 +27,55 @@ std::string sps_key(uint32_t sps) {
 }
 
 pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps) {
+  // the noncoherent build has its own tuned keys where the loop file gives them
+  auto pick = [&loop](const std::string &key, const std::string &noncoherent_key) {
+    return loop.number(!coherent_build && loop.has(noncoherent_key) ? noncoherent_key : key);
+  };
   pg::Config config;
   const std::string s = sps_key(sps);
-  const std::string timing = coherent_build ? "gain_timing_" : "gain_timing_nc_";
-  const uint32_t bm_shift = loop.number(coherent_build ? "bm_shift" : "bm_shift_nc");
+  const uint32_t bm_shift = pick("bm_shift", "bm_shift_nc");
   config.reg[pg::REG_CTRL] = 1 | (profile << 1) | (loop.number("detect_mask") << 4) |
                              (loop.number("ted_mask") << 8) | (loop.number("ped_mask") << 12) |
                              (loop.number("fdd_pulse") << 16) | (loop.number("monitor_pulse") << 18) | (1u << 20) |
                              (bm_shift << 24);
   config.reg[pg::REG_SYMRATE] = symrate;
   config.reg[pg::REG_SPS] = sps;
-  config.reg[pg::REG_GAIN_TIMING_ACQ] = loop.number(timing + "bt0.005_" + s);
-  config.reg[pg::REG_GAIN_TIMING_TRK] = loop.number(timing + "bt0.001_" + s);
-  config.reg[pg::REG_GAIN_FREQ_ACQ] = loop.number("gain_freq_bt0.005_" + s);
-  config.reg[pg::REG_GAIN_FREQ_TRK] = loop.number("gain_freq_bt0.001_" + s);
-  config.reg[pg::REG_GAIN_PHASE_ACQ] = loop.number("gain_phase2_bt0.01");
-  config.reg[pg::REG_GAIN_PHASE_TRK] = loop.number("gain_phase2_bt0.01");
-  config.reg[pg::REG_GAIN_PHINT_ACQ] = loop.number("gain_phint2_bt0.01");
-  config.reg[pg::REG_GAIN_PHINT_TRK] = loop.number("gain_phint2_bt0.01");
-  config.reg[pg::REG_LOCK_WINDOW] = loop.number("lock_window");
-  config.reg[pg::REG_FREQ_THRESHOLD] = loop.number("threshold_freq");
-  config.reg[pg::REG_TIMING_THRESHOLD] = loop.number("threshold_timing");
-  config.reg[pg::REG_PHASE_THRESHOLD] = loop.number("threshold_phase");
-  config.reg[pg::REG_FALSE_THRESHOLD] = loop.number("threshold_false");
+  config.reg[pg::REG_GAIN_TIMING_ACQ] = pick("gain_timing_acq_" + s, "gain_timing_nc_acq_" + s);
+  config.reg[pg::REG_GAIN_TIMING_TRK] = pick("gain_timing_trk_" + s, "gain_timing_nc_trk_" + s);
+  config.reg[pg::REG_GAIN_FREQ_ACQ] = pick("gain_freq_acq_" + s, "gain_freq_nc_acq_" + s);
+  config.reg[pg::REG_GAIN_FREQ_TRK] = pick("gain_freq_trk_" + s, "gain_freq_nc_trk_" + s);
+  config.reg[pg::REG_GAIN_PHASE_ACQ] = loop.number("gain_phase2_acq");
+  config.reg[pg::REG_GAIN_PHASE_TRK] = loop.number("gain_phase2_trk");
+  config.reg[pg::REG_GAIN_PHINT_ACQ] = loop.number("gain_phint2_acq");
+  config.reg[pg::REG_GAIN_PHINT_TRK] = loop.number("gain_phint2_trk");
+  config.reg[pg::REG_LOCK_WINDOW] = pick("lock_window", "lock_window_nc");
+  config.reg[pg::REG_FREQ_THRESHOLD] = pick("threshold_freq", "threshold_freq_nc");
+  config.reg[pg::REG_TIMING_THRESHOLD] = pick("threshold_timing", "threshold_timing_nc");
+  config.reg[pg::REG_PHASE_THRESHOLD] = pick("threshold_phase", "threshold_phase_nc");
+  config.reg[pg::REG_FALSE_THRESHOLD] = pick("threshold_false", "threshold_false_nc");
+  if (loop.has("reseed_jump")) config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump");
+  return config;
+}
+
+// the tuned acquisition and tracking gains, and the build's own lock thresholds
+pg::Config tuned_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps) {
+  pg::Config config = gmsk_config(loop, profile, symrate, sps);
+  const std::string s = sps_key(sps);
+  const std::string nc = coherent_build ? "" : "_nc";
+  config.reg[pg::REG_GAIN_TIMING_ACQ] = loop.number("gain_timing" + nc + "_acq_" + s);
+  config.reg[pg::REG_GAIN_TIMING_TRK] = loop.number("gain_timing" + nc + "_trk_" + s);
+  config.reg[pg::REG_GAIN_FREQ_ACQ] = loop.number("gain_freq" + nc + "_acq_" + s);
+  config.reg[pg::REG_GAIN_FREQ_TRK] = loop.number("gain_freq" + nc + "_trk_" + s);
+  config.reg[pg::REG_GAIN_PHASE_ACQ] = loop.number("gain_phase2_acq");
+  config.reg[pg::REG_GAIN_PHASE_TRK] = loop.number("gain_phase2_trk");
+  config.reg[pg::REG_GAIN_PHINT_ACQ] = loop.number("gain_phint2_acq");
+  config.reg[pg::REG_GAIN_PHINT_TRK] = loop.number("gain_phint2_trk");
+  config.reg[pg::REG_LOCK_WINDOW] = loop.number("lock_window" + nc);
+  config.reg[pg::REG_FREQ_THRESHOLD] = loop.number("threshold_freq" + nc);
+  config.reg[pg::REG_TIMING_THRESHOLD] = loop.number("threshold_timing" + nc);
+  config.reg[pg::REG_PHASE_THRESHOLD] = loop.number("threshold_phase" + nc);
+  config.reg[pg::REG_FALSE_THRESHOLD] = loop.number("threshold_false" + nc);
+  config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump");
   return config;
 }
 
