@@ -32,6 +32,7 @@ LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3
 # freq_level and phase_level are the least mean c_ref and c_phase per symbol,
 # None waives the condition. timing_limit is the largest mean timing error in
 # symbols, false_level the least mean |e_mon| per symbol of a false lock.
+# phase2, where given, replaces phase for the second-order gains.
 # The phase loop oscillates above about 5e-2 because of its delay of about
 # seven symbols.
 TUNING = {
@@ -47,7 +48,8 @@ TUNING = {
                          freq_level=None, timing_limit=0.1, false_level=None)),
     # the false-lock monitor of 3RC needs pulse 1 and a long window
     "3rc_h12": dict(
-        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(4e-2, 1e-2), window=4096,
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(4e-2, 1e-2), phase2=(1e-2, 1e-2),
+                      window=4096,
                       freq_level=None, phase_level=None, timing_limit=0.1, false_level=150000 / 4096),
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=4096,
                          freq_level=None, timing_limit=0.1, false_level=150000 / 4096)),
@@ -678,7 +680,8 @@ def build_mode(name, outdir, log):
     lines.append("lock_window %d" % coherent["window"])
     lines.append("lock_window_nc %d" % noncoherent["window"])
     lines.append("reseed_jump 0x%x" % RESEED_JUMP)
-    for loop_name in ("timing", "freq", "phase"):
+    coherent.setdefault("phase2", coherent["phase"])
+    for loop_name in ("timing", "freq", "phase", "phase2"):
         acq, trk = coherent[loop_name]
         lines.append("bt_%s_acq %g" % (loop_name, acq))
         lines.append("bt_%s_trk %g" % (loop_name, trk))
@@ -726,7 +729,7 @@ def build_mode(name, outdir, log):
             put_gain("freq_nc_%s_sps%d" % (stage, sps), 4.0 * bw / fdd * 2.0 ** 32 / sps)
         bw = coherent["phase"][index]
         put_gain("phase_%s" % stage, 4.0 * bw / ped * cycles)
-        k1, k2 = second_order(bw)
+        k1, k2 = second_order(coherent["phase2"][index])
         put_gain("phase2_%s" % stage, k1 / ped * cycles)
         put_gain("phint2_%s" % stage, k2 / ped * cycles)
 
