@@ -482,6 +482,175 @@ The outputs ``(delta(n), nu(n), theta(n))`` are applied by the front end of
 job ``n + 3``. For jobs ``n < 3`` the front end uses ``delta = 0``,
 ``nu = freq_init`` and ``theta = 0``.
 
+Acquisition
+-----------
+
+A channel acquires by walking through its lock states. In frequency
+acquisition (state 0) the FDD runs at its acquisition gain for one window,
+with the timing loop at its acquisition gain and the phase loop off. In
+frequency refinement (state 3) the FDD continues at its tracking gain while
+the second-order phase loop pulls in at its acquisition gain, so the phase
+integrator takes up the residual that the FDD leaves. The first window with
+a good reference coherence moves the channel to state 1, where the coherent
+build holds the FDD word, and a window that is also timing good and phase
+good declares tracking and raises the lock event. The noncoherent build
+walks the same states without a phase loop, with the FDD at its tracking gain
+from state 3 on.
+
+This sequence replaces one in which frequency lock was declared on the window
+sum of the FDD error and the phase loop started only once the word was held.
+In the double-precision model the FDD word at ``B_nu T_s = 5e-3`` jitters by
+0.037 cycles per symbol rms at Es/N0 10 dB and by 0.035 without noise, so the
+FDD's own pattern noise dominates. At ``5e-4`` it jitters by 0.011. The
+second-order phase loop at ``B T_s = 0.04`` pulled in from a residual of 0.01
+cycles per symbol in 8 of 8 runs, from 0.02 in 4 of 8, from 0.03 in 1 of 8 and
+from larger residuals in none. The held word was often outside that range,
+and because the window sums of the PED and TED errors average out while the
+phase slips, the old monitor declared tracking at a BER near 0.3 in 11 of its
+16 misses in 40 runs. Running the phase loop while the FDD refines removes
+the first cause, and judging lock on ``c_ref`` and ``c_phase`` removes the
+second.
+
+From a carrier offset of a quarter of the symbol rate the FDD word reaches
+its noise floor about 160 symbols after the context starts, so the window
+must be at least 160 symbols long for state 0 to converge. The loop files use
+256 symbols or more.
+
+Pull-in range
+~~~~~~~~~~~~~
+
+The FDD S-curve at 4 samples per symbol was measured open loop without noise
+over 3,000 GMSK symbols. It is positive from 0 to 1.25 times the symbol rate
+with no false zero, peaks at 0.25 and falls below 0.1 % of its peak at 1.0.
+The pull-in range is therefore set by the time the FDD needs on the flank of
+its S-curve. A GMSK channel at Es/N0 10 dB acquires within 4,000 symbols from
+offsets up to 0.55 times the symbol rate, more slowly up to about 0.8, and
+never from 1.0 or beyond.
+
+==========================  ===============  ==============================
+offset, symbol rate         S-curve / k_p,   locked within 4,000 symbols
+                            cycles per
+                            symbol
+==========================  ===============  ==============================
+0.10                        0.099            20 of 20
+0.25                        0.147            19 of 20
+0.40                        0.098            20 of 20
+0.50                        0.055            20 of 20
+0.55                        0.037            20 of 20
+0.60                        0.024            18 of 20
+0.65                        0.015            6 of 20
+0.70                        0.008            0 of 20
+0.80                        0.002            0 of 20, 18 of 20 within 20,000
+1.00                        0.0001           0 of 20 within 20,000
+1.25                        0.0000           0 of 20 within 20,000
+==========================  ===============  ==============================
+
+Lock definition and target
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run reaches lock when its first lock event comes by job 4,000 and the
+channel is still in tracking at the end of the run of 6,000 symbols. Its
+decisions are right when the bit error rate from the lock event to the end of
+the run is below 1e-2, counted against the transmitted symbols at the best
+alignment within 2 symbols plus the number of timing slips. The acquisition
+target is met when at least 38 of 40 seeded GMSK runs at Es/N0 10 dB reach
+lock with right decisions, with a carrier offset of a quarter of the symbol
+rate, ``B_nu T_s = 5e-3``, 4 samples per symbol and the loop file's settings.
+Each seed sets the sign of the offset, a timing offset uniform within half a
+symbol and a uniform carrier phase.
+
+The settings were tuned in the double-precision model on seeds 9000 to 9999
+only. The target is measured on seeds 4001 to 4040, and the pull-in check on
+seeds 4101 to 4110 at 0.5 times the symbol rate (each run must reach lock)
+and 4201 to 4210 at 1.0 (no run may report lock within 20,000 symbols).
+
+Loop settings
+~~~~~~~~~~~~~
+
+The generated loop files hold these settings. Bandwidths are ``B T_s`` for
+acquisition and tracking. Thresholds are register values for the window
+``W``, in the units of the sums above, and the double-precision model forms
+the same statistics in the same units, so they apply to both models
+unchanged. A waived threshold is ``0x80000000``.
+
+=========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
+mode       build         W     timing      frequency   phase       frequency   phase        timing
+                                                                   threshold   threshold    threshold
+=========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
+GMSK       coherent      256   1.4e-2,     5e-3,       3e-2,       89,600      640,000      258,206
+                               1e-3        5e-4        1e-2
+GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 1e-4  none        25,600      waived       8,405
+2RC        coherent      512   1.4e-2,     5e-3,       3e-2,       76,800      614,400      712,502
+                               1e-3        2e-4        1e-2
+2RC        noncoherent   512   5e-3, 1e-3  5e-3, 1e-4  none        waived      waived       26,153
+3RC        coherent      4096  1.4e-2,     5e-3,       4e-2,       waived      waived       12,039,066
+                               1e-3        5e-4        1e-2
+3RC        noncoherent   4096  5e-3, 1e-3  5e-3, 1e-4  none        waived      waived       470,448
+=========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
+
+The false-lock threshold is 150,000 for 3RC, whose monitor uses pulse 1, and
+``0xFFFFFFFF`` otherwise. 3RC uses ``1e-2`` for its second-order phase
+acquisition gains and ``4e-2`` for the first-order one. The GMSK thresholds are about a quarter of the
+locked mean of ``c_ref`` and four tenths of that of ``c_phase`` (1,280 and
+6,040 per symbol closed loop at 10 dB), while a slipping carrier gives about
+-400 and -360. The 2RC thresholds lie between the locked values (411 and
+2,807 per symbol at 12 dB) and those of a slipping carrier (-69 and 383). The
+3RC statistics do not separate lock, so 3RC waives both conditions and
+relies on the timing and false-lock conditions. The timing thresholds allow a
+mean timing error of 0.1 symbol.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The first three rows were measured by ``make unit-signal`` (checks
+``acquire_gmsk``, ``acquire_gmsk_nc`` and ``pull_in_gmsk``). The other rows
+are tuning runs in the double-precision model that no make target repeats.
+
+=============================================  ==================  ===========
+run                                            result              seeds
+=============================================  ==================  ===========
+GMSK coherent, target conditions               39 of 40 (38        4001 to
+                                               needed), 4033 late  4040
+GMSK noncoherent, target conditions            11 of 40            4001 to
+                                                                   4040
+GMSK pull-in check                             10 of 10 at 0.5,    4101 to
+                                               none of 10 at 1.0   4110, 4201
+                                                                   to 4210
+GMSK coherent, target conditions               199 of 200          9200 to
+                                                                   9399
+GMSK noncoherent, target conditions            27 of 100           9200 to
+                                                                   9299
+2RC coherent, Es/N0 12 dB, otherwise as the    20 of 40            9040 to
+target                                                             9079
+3RC coherent, Es/N0 12 dB, no frequency loop,  20 of 20            9600 to
+``B_tau T_s = 5e-3``, lock by symbol 30,000                        9619
+3RC coherent, Es/N0 12 dB, from a quarter of   1 of 20             9600 to
+the symbol rate, lock by symbol 30,000                             9619
+=============================================  ==================  ===========
+
+The noncoherent build misses the target. Its FDD word still jitters by about
+0.005 cycles per symbol rms at the tracking bandwidth ``1e-4``, while the
+noncoherent references with ``a = 0.875`` keep ``c_ref`` positive only below
+a residual of about 0.009, so runs either lock late or lose lock again. 3RC
+does not acquire from a quarter of the symbol rate because its FDD word
+jitters by 0.096 cycles per symbol at the acquisition bandwidth.
+
+Loss of lock
+~~~~~~~~~~~~
+
+A loss that persists is reported within ``2 W + 9`` jobs. In GMSK tracking
+at Es/N0 10 dB a frequency step of 0.004 to 1.0 cycles per symbol was
+reported within that bound in every run (20 runs at each of 0.004, 0.005,
+0.01, 0.02, 0.05, 0.15, 0.25, 0.3, 0.4, 0.45, 0.75 and 1.0), except
+at 0.5, where a binary signal with ``h = 1/2`` shifted by half the symbol
+rate resembles itself (8 of 20). Steps of 0.002 or less are taken up by the
+second-order phase loop without a loss, and a step of 0.003 was reported in
+8 of 20 runs. A phase step is reported only near 90 degrees, the point
+between the two phases that the GMSK trellis cannot tell apart (19 of 20 runs
+at 90, 15 of 20 at 80 and 100, 4 and 5 of 20 at 70 and 110, at most 2 of 20
+from 50 to 130, none at 30, 40 or from 140 to 180). Other phase steps are taken up by the phase loop within a window,
+so no phase step is reported in every run.
+
 Noncoherent build
 -----------------
 
