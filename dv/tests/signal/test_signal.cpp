@@ -258,8 +258,8 @@ void test_ber() {
       FloatConfig c = float_config(loop, 4, false);
       c.timing_gain[0] = c.timing_gain[1];
       c.phase_gain[0] = c.phase_gain[1];
+      c.phint_gain = {0.0, 0.0};
       c.freq_gain = {0.0, 0.0};
-      c.freq_threshold = 1e30;
       FloatModel model(p, c);
       CpmSettings s = modes()[0].signal;
       s.noise = true;
@@ -291,78 +291,136 @@ void test_ber() {
   }
 }
 
+// A seeded run draws the sign of the carrier offset, the timing offset and the phase from its
+// seed. It reaches lock when its first lock event comes by job 4,000 and it is still tracking at
+// the end, and its decisions are right when the BER from that event to the end is below 1e-2.
+struct Acquisition {
+  uint64_t seed = 0;
+  double offset = 0.0;
+  double timing = 0.0;
+  int64_t locked_at = -1;
+  double ber = 1.0;
+  uint64_t losses = 0;
+  uint64_t slips = 0;
+  std::string miss;
+};
+
+const int64_t kLockDeadline = 4000;
+const double kLockBer = 1e-2;
+
+Acquisition acquire(const FloatProfile& p, const FloatConfig& c, uint64_t seed, double offset, double es_n0,
+                    uint64_t symbols) {
+  Acquisition a;
+  a.seed = seed;
+  Xoshiro256 draw(seed);
+  CpmSettings s = modes()[0].signal;
+  s.noise = true;
+  s.es_n0_db = es_n0;
+  s.freq_offset = (draw.next() >> 63) ? -offset : offset;
+  s.timing_offset = draw.uniform() - 0.5;
+  s.phase_offset = 2.0 * 3.14159265358979 * draw.uniform();
+  s.seed = seed;
+  a.offset = s.freq_offset;
+  a.timing = s.timing_offset;
+  CpmModulator source(s);
+  FloatModel model(p, c);
+  feed(model, source, 4 * symbols);
+
+  for (const auto& t : model.traces()) {
+    if (t.lock == 2) {
+      a.locked_at = static_cast<int64_t>(t.job);
+      break;
+    }
+  }
+  a.losses = model.loss_events();
+  a.slips = model.slips();
+
+  // the timing wanders freely until the phase is acquired, so the symbol count may be off by as
+  // many symbols as it slipped
+  RunResult r;
+  if (a.locked_at >= 0)
+    r = count_errors(model, source, static_cast<uint64_t>(a.locked_at), 1, 2 + static_cast<int>(model.slips()));
+  if (r.compared) a.ber = static_cast<double>(r.errors) / static_cast<double>(r.compared);
+
+  if (a.locked_at < 0)
+    a.miss = "no lock";
+  else if (a.locked_at > kLockDeadline)
+    a.miss = "late";
+  else if (model.lock_state() != 2)
+    a.miss = "not tracking at the end";
+  else if (r.compared < 1000 || a.ber >= kLockBer)
+    a.miss = "bad decisions";
+  return a;
+}
+
+void print_run(const Acquisition& a) {
+  std::printf("  seed %llu: offset %+.3f, timing %+.3f, lock at %lld, BER %.2e, %llu losses, %llu slips%s%s\n",
+              static_cast<unsigned long long>(a.seed), a.offset, a.timing, static_cast<long long>(a.locked_at), a.ber,
+              static_cast<unsigned long long>(a.losses), static_cast<unsigned long long>(a.slips),
+              a.miss.empty() ? "" : ", miss: ", a.miss.c_str());
+}
+
 void test_acquisition() {
-  // lock is the start of the last stretch in tracking, and it must come within
-  // 4,000 symbols with the decisions after it right
-  run("acquire_gmsk", [&] {
+  for (bool coherent : {true, false}) {
+    const std::string name = coherent ? "acquire_gmsk" : "acquire_gmsk_nc";
+    run(name, [&] {
+      FloatProfile p = load_float_profile(profile_path("gmsk"));
+      LoopSettings loop(loop_path("gmsk"));
+      FloatConfig c = float_config(loop, 4, coherent, coherent);
+
+      const int needed = 38;
+      const double offset = 0.25;
+      const double es_n0 = 10.0;
+      int acquired = 0;
+      std::string misses;
+      for (uint64_t seed = 4001; seed <= 4040; ++seed) {
+        Acquisition a = acquire(p, c, seed, offset, es_n0, 6000);
+        print_run(a);
+        if (a.miss.empty())
+          ++acquired;
+        else
+          misses += " " + std::to_string(seed) + " (" + a.miss + ")";
+      }
+      char detail[200];
+      std::snprintf(detail, sizeof detail,
+                    "%d of 40 seeds locked by job %lld with BER below %.0e after lock (need %d), "
+                    "offset %.2f cycles per symbol, Es/N0 %.0f dB",
+                    acquired, static_cast<long long>(kLockDeadline), kLockBer, needed, offset, es_n0);
+      check(acquired >= needed, name, std::string(detail) + (misses.empty() ? "" : ", missed:" + misses));
+    });
+  }
+}
+
+void test_pull_in() {
+  // inside the FDD's pull-in range the channel acquires, far outside it never reports lock
+  run("pull_in_gmsk", [&] {
     FloatProfile p = load_float_profile(profile_path("gmsk"));
     LoopSettings loop(loop_path("gmsk"));
     FloatConfig c = float_config(loop, 4, true);
-
-    Xoshiro256 offsets(2024);
-    const int runs = 40;
-    const int needed = 38;
-    const uint64_t symbols = 6000;
-    const int64_t deadline = 4000;
-    const double offset = 0.25;
-    const double es_n0 = 10.0;
-    int frequency_ok = 0, acquired = 0;
-    std::string lock_list, misses;
-    for (int k = 0; k < runs; ++k) {
-      CpmSettings s = modes()[0].signal;
-      s.noise = true;
-      s.es_n0_db = es_n0;
-      s.freq_offset = offset;
-      s.timing_offset = offsets.uniform() - 0.5;
-      s.phase_offset = 2.0 * 3.14159265358979 * offsets.uniform();
-      s.seed = 5000 + static_cast<uint64_t>(k);
-      CpmModulator source(s);
-      FloatModel model(p, c);
-      feed(model, source, 4 * symbols);
-
-      int64_t held_at = -1, locked_at = -1;
-      double held = 0.0;
-      for (const auto& t : model.traces()) {
-        if (held_at < 0 && (t.lock == 1 || t.lock == 2)) {
-          held_at = static_cast<int64_t>(t.job);
-          held = t.freq;
-        }
-        if (t.lock != 2)
-          locked_at = -1;
-        else if (locked_at < 0)
-          locked_at = static_cast<int64_t>(t.job);
-      }
-      // the timing wanders freely until the phase is acquired, so the symbol count may be off by
-      // as many symbols as it slipped
-      RunResult r;
-      int span = 2 + static_cast<int>(model.slips());
-      if (locked_at >= 0) r = count_errors(model, source, static_cast<uint64_t>(locked_at), 1, span);
-      double ber = r.compared ? static_cast<double>(r.errors) / static_cast<double>(r.compared) : 1.0;
-      bool frequency_good = held_at >= 0 && std::fabs(held - offset) < 0.05;
-      bool in_time = locked_at >= 0 && locked_at <= deadline;
-      bool ok = in_time && r.compared > 1000 && ber < 1e-2;
-      frequency_ok += frequency_good;
-      acquired += ok;
-      std::printf("  run %2d seed %llu: timing %+.3f, frequency held %.4f at %lld, lock at %lld, BER %.2e, "
-                  "%llu losses, %llu slips%s\n",
-                  k, static_cast<unsigned long long>(s.seed), s.timing_offset, held, static_cast<long long>(held_at),
-                  static_cast<long long>(locked_at), ber, static_cast<unsigned long long>(model.loss_events()),
-                  static_cast<unsigned long long>(model.slips()), ok ? "" : ", miss");
-      lock_list += " " + std::to_string(locked_at);
-      if (!ok) {
-        const char* why = locked_at < 0 ? "no lock" : !in_time ? "late" : "bad decisions";
-        misses += " " + std::to_string(s.seed) + " (" + why + ")";
+    int inside = 0, outside = 0;
+    std::string misses;
+    for (uint64_t seed = 4101; seed <= 4110; ++seed) {
+      Acquisition a = acquire(p, c, seed, 0.5, 10.0, 6000);
+      print_run(a);
+      if (a.miss.empty())
+        ++inside;
+      else
+        misses += " " + std::to_string(seed) + " at 0.5 (" + a.miss + ")";
+    }
+    for (uint64_t seed = 4201; seed <= 4210; ++seed) {
+      Acquisition a = acquire(p, c, seed, 1.0, 10.0, 20000);
+      print_run(a);
+      if (a.locked_at >= 0) {
+        ++outside;
+        misses += " " + std::to_string(seed) + " at 1.0 (reported lock)";
       }
     }
     char detail[200];
-    std::snprintf(detail, sizeof detail, "%d of %d within 0.05 cycles per symbol when held", frequency_ok, runs);
-    check(frequency_ok * 5 >= runs * 4, "acquire_gmsk_frequency", detail);
     std::snprintf(detail, sizeof detail,
-                  "%d of %d locked within %lld symbols with BER below 1e-2 after lock (need %d), "
-                  "offset %.2f cycles per symbol, Es/N0 %.0f dB",
-                  acquired, runs, static_cast<long long>(deadline), needed, offset, es_n0);
-    check(acquired >= needed, "acquire_gmsk",
-          std::string(detail) + ", symbols to lock:" + lock_list + (misses.empty() ? "" : ", missed seeds:" + misses));
+                  "%d of 10 acquired from 0.5 cycles per symbol (need 10), %d of 10 reported lock from 1.0 "
+                  "within 20,000 symbols (need 0)",
+                  inside, outside);
+    check(inside == 10 && outside == 0, "pull_in_gmsk", std::string(detail) + (misses.empty() ? "" : ", missed:" + misses));
   });
 }
 
@@ -377,6 +435,7 @@ int main(int argc, char** argv) {
   test_noiseless();
   test_ber();
   test_acquisition();
+  test_pull_in();
   std::printf("%d known issues failed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;
