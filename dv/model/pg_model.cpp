@@ -195,8 +195,8 @@ std::string Profile::check() const {
 Config::Config() {
   reg[REG_SPS] = 0x4000;
   reg[REG_LOCK_WINDOW] = 64;
-  reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
-  reg[REG_PHASE_THRESHOLD] = 0xFFFFFFFFu;
+  reg[REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
+  reg[REG_PHASE_THRESHOLD] = 0x7FFFFFFFu;
   reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
 }
 

@@ -162,6 +162,11 @@ void check_profile_fields() {
 }
 
 void check_config() {
+  const Config reset;
+  expect("reset frequency threshold never good", reset.reg[REG_FREQ_THRESHOLD], 0x7FFFFFFF);
+  expect("reset phase threshold never good", reset.reg[REG_PHASE_THRESHOLD], 0x7FFFFFFF);
+  expect("reset false-lock threshold", reset.reg[REG_FALSE_THRESHOLD], 0xFFFFFFFFu);
+  expect("reset window", reset.reg[REG_LOCK_WINDOW], 64);
   Config config = basic_config();
   expect("refuse none", config.refusal(0, 0), 0);
   Config bad = config;
