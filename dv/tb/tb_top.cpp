@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../tests/acquisition/acquisition.h"
 #include "top_tests.h"
 #include "verilated.h"
 
@@ -17,7 +18,9 @@ using namespace tb;
 
 namespace {
 
-// a: one channel acquired and tracked, bit-exact and measured against the transmitted symbols
+// a: one channel acquired from a quarter of the symbol rate, or tracked from a small offset with the
+// frequency loop off, bit-exact and measured against the transmitted symbols from its first lock on
+// as the lock definition of the acquisition target counts them
 void test_acquisition(Bench &bench, double es_n0_db, double ber_limit, bool frequency_loop = true) {
   const Gmsk gmsk = load_gmsk();
   bench.load_profile(0, gmsk.profile);
@@ -26,27 +29,28 @@ void test_acquisition(Bench &bench, double es_n0_db, double ber_limit, bool freq
     config.reg[pg::REG_GAIN_FREQ_ACQ] = 0;
     config.reg[pg::REG_GAIN_FREQ_TRK] = 0;
   }
-  auto source = modulator(bench, 0x4000, es_n0_db, 101);
+  auto source = carrier(101, es_n0_db, frequency_loop ? 0.25 : 0.002);
+  EventWatch watch(bench, kEventLock | kEventLoss);
   start_channel(bench, 0, config, source);
-  bench.run(620000);
-  check_all(bench, 200000);
-  const std::vector<uint8_t> received = bench.decisions(0);
-  int lag = 0;
-  size_t compared = 0;
-  const size_t skip = received.size() / 2;
-  const unsigned errors = count_errors(received, source->symbols(), skip, &lag, &compared);
-  const double ber = compared ? double(errors) / double(compared) : 1.0;
-  char text[160];
-  std::snprintf(text, sizeof text, "Es/N0 %.1f dB: %zu decisions, BER %.2e (%u of %zu after symbol %zu, lag %d)",
-                es_n0_db, received.size(), ber, errors, compared, skip, lag);
-  bench.note(text);
-  if (received.size() < 8000) bench.error("fewer than 8000 decisions");
-  if (ber > ber_limit) bench.error("BER above " + std::to_string(ber_limit));
+  watch.run(620000);
   const uint32_t status = bench.apb_read(channel_base(0) + kRegStatus);
+  check_all(bench, 200000);
+
+  const int64_t first_lock = watch.first(0, kEventLock);
+  const int64_t lock = first_lock < 0 ? -1 : first_lock - 1;
+  const DecisionErrors after = decision_errors(bench, 0, *source, size_t(std::max<int64_t>(lock, 0)));
+  const size_t decided = bench.decisions(0).size();
+  char text[200];
+  std::snprintf(text, sizeof text, "Es/N0 %.1f dB: lock by job %lld, %zu decisions, BER after lock %.2e (%u of %zu, lag %d)",
+                es_n0_db, (long long)lock, decided, after.ber, after.errors, after.compared, after.lag);
+  bench.note(text);
   std::snprintf(text, sizeof text, "lock events %u, losses %u, false locks %u, slips %u",
                 bench.apb_read(channel_base(0) + kRegLockCount), bench.apb_read(channel_base(0) + kRegLossCount),
                 bench.apb_read(channel_base(0) + kRegFalseCount), bench.apb_read(channel_base(0) + kRegSlipCount));
   bench.note(text);
+  if (decided < 8000) bench.error("fewer than 8000 decisions");
+  if (lock < 0 || lock > 4000) bench.error("no lock within 4000 symbols");
+  if (after.compared < 2000 || after.ber >= ber_limit) bench.error("BER after lock not below " + std::to_string(ber_limit));
   if (((status >> 4) & 3) != 2) bench.error("channel not in tracking at the end");
 }
 
@@ -560,7 +564,6 @@ void test_probe_false_crossing(Bench &bench) {
 
 const TestRegistration acquire_12db_test("acquire_12db", 2000000, [](Bench &b) { test_acquisition(b, 12.0, 1e-3); });
 const TestRegistration acquire_8db_test("acquire_8db", 2000000, [](Bench &b) { test_acquisition(b, 8.0, 1e-2); });
-// the small carrier offset is left to the second-order phase loop
 const TestRegistration track_12db_test("track_12db", 2000000, [](Bench &b) { test_acquisition(b, 12.0, 1e-3, false); });
 const TestRegistration track_8db_test("track_8db", 2000000, [](Bench &b) { test_acquisition(b, 8.0, 1e-2, false); });
 const TestRegistration rates_test("rates", 2000000, test_rates);

@@ -97,6 +97,8 @@ void Bench::error(const std::string &message) {
 
 void Bench::note(const std::string &message) { std::printf("  %s\n", message.c_str()); }
 
+bool Bench::irq() const { return top_->irq; }
+
 void Bench::generate_samples() {
   for (unsigned c = 0; c < kChannels; ++c) {
     Stream &stream = streams_[c];

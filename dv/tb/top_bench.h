@@ -158,6 +158,7 @@ class Bench {
   void stop_all();
   uint64_t sent(unsigned channel) const { return channels_[channel].log.size(); }
 
+  bool irq() const;
   void set_ready_probability(double probability) { ready_probability_ = probability; }
   void set_watchdog(uint64_t cycles) { watchdog_limit_ = cycles; }
 

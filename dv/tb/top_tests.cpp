@@ -57,28 +57,6 @@ pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symr
   return config;
 }
 
-// the tuned acquisition and tracking gains, and the build's own lock thresholds
-pg::Config tuned_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps) {
-  pg::Config config = gmsk_config(loop, profile, symrate, sps);
-  const std::string s = sps_key(sps);
-  const std::string nc = coherent_build ? "" : "_nc";
-  config.reg[pg::REG_GAIN_TIMING_ACQ] = loop.number("gain_timing" + nc + "_acq_" + s);
-  config.reg[pg::REG_GAIN_TIMING_TRK] = loop.number("gain_timing" + nc + "_trk_" + s);
-  config.reg[pg::REG_GAIN_FREQ_ACQ] = loop.number("gain_freq" + nc + "_acq_" + s);
-  config.reg[pg::REG_GAIN_FREQ_TRK] = loop.number("gain_freq" + nc + "_trk_" + s);
-  config.reg[pg::REG_GAIN_PHASE_ACQ] = loop.number("gain_phase2_acq");
-  config.reg[pg::REG_GAIN_PHASE_TRK] = loop.number("gain_phase2_trk");
-  config.reg[pg::REG_GAIN_PHINT_ACQ] = loop.number("gain_phint2_acq");
-  config.reg[pg::REG_GAIN_PHINT_TRK] = loop.number("gain_phint2_trk");
-  config.reg[pg::REG_LOCK_WINDOW] = loop.number("lock_window" + nc);
-  config.reg[pg::REG_FREQ_THRESHOLD] = loop.number("threshold_freq" + nc);
-  config.reg[pg::REG_TIMING_THRESHOLD] = loop.number("threshold_timing" + nc);
-  config.reg[pg::REG_PHASE_THRESHOLD] = loop.number("threshold_phase" + nc);
-  config.reg[pg::REG_FALSE_THRESHOLD] = loop.number("threshold_false" + nc);
-  config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump");
-  return config;
-}
-
 uint64_t input_rate(const pg::Config &config) { return config.input_rate(); }
 
 std::shared_ptr<ModulatorSource> modulator(Bench &bench, uint32_t sps, double es_n0_db, uint64_t seed) {

@@ -1,0 +1,3 @@
+TOP_TB_RUNS += noncoherent:acquire_12db noncoherent:acquire_8db \
+	coherent:noise_only noncoherent:noise_only coherent:phase_step noncoherent:phase_step \
+	coherent:frequency_step noncoherent:frequency_step coherent:pull_in noncoherent:pull_in

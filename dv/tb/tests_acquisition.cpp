@@ -1,0 +1,247 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "../tests/acquisition/acquisition.h"
+#include "top_tests.h"
+
+namespace tb {
+namespace {
+
+constexpr uint64_t kSymbolCycles = kClockKhz / 10000;
+constexpr uint32_t kSymbolRate = 10000;
+constexpr uint32_t kSps = 0x4000;
+
+// lock definition of the acquisition target
+constexpr int64_t kLockJob = 4000;
+constexpr uint64_t kRunSymbols = 6000;
+constexpr double kLockBer = 1e-2;
+
+struct Setup {
+  Gmsk gmsk;
+  pg::Config config;
+  uint32_t window = 0;
+};
+
+Setup setup(Bench &bench) {
+  Setup s;
+  s.gmsk = load_gmsk();
+  bench.load_profile(0, s.gmsk.profile);
+  s.config = gmsk_config(s.gmsk.loop, 0, kSymbolRate, kSps);
+  s.window = s.config.reg[pg::REG_LOCK_WINDOW];
+  return s;
+}
+
+std::vector<std::shared_ptr<CarrierSource>> start_neighbours(Bench &bench, const pg::Config &config,
+                                                             const std::vector<unsigned> &channels, uint64_t seed) {
+  std::vector<std::shared_ptr<CarrierSource>> sources;
+  for (unsigned c : channels) {
+    sources.push_back(carrier(seed + c, 12.0, 0.002));
+    start_channel(bench, c, config, sources.back());
+  }
+  return sources;
+}
+
+uint32_t read(Bench &bench, unsigned channel, uint32_t offset) {
+  return bench.apb_read(channel_base(channel) + offset);
+}
+
+unsigned lock_state(Bench &bench, unsigned channel) { return (read(bench, channel, kRegStatus) >> 4) & 3; }
+
+// the last job that can have raised an event, or -1 without one
+int64_t event_job(const EventWatch &watch, unsigned channel, uint32_t bits, uint32_t after_job = 0) {
+  const int64_t job = watch.first(channel, bits, after_job);
+  return job < 0 ? -1 : job - 1;
+}
+
+// one channel fed noise only never reaches tracking, and re-seeds no more often than every W + 9 jobs
+void test_noise_only(Bench &bench) {
+  const Setup s = setup(bench);
+  const unsigned noisy = 3;
+  start_neighbours(bench, s.config, {0, 1, 2}, 700);
+  EventWatch watch(bench, kEventLock | kEventLoss | kEventFalseLock);
+  start_channel(bench, noisy, s.config, std::make_shared<NoiseSource>(701, 12000));
+
+  bool tracking = false;
+  uint32_t jobs = 0;
+  while (jobs < 200000) {
+    watch.run(1000 * kSymbolCycles);
+    tracking |= lock_state(bench, noisy) == 2;
+    jobs = read(bench, noisy, kRegJobCount);
+  }
+  const uint32_t locks = read(bench, noisy, kRegLockCount);
+  const uint32_t reseeds = read(bench, noisy, kRegFalseCount);
+  check_all(bench, 400000);
+
+  char text[200];
+  std::snprintf(text, sizeof text, "noise channel: %u jobs, LOCK_COUNT %u, FALSE_COUNT %u, %u lock events", jobs,
+                locks, reseeds, watch.count(noisy, kEventLock));
+  bench.note(text);
+  if (tracking) bench.error("noise channel seen in tracking");
+  if (locks != 0 || watch.count(noisy, kEventLock) != 0) bench.error("noise channel reported lock");
+  if (reseeds > jobs / (s.window + 9) + 1) bench.error("more re-seeds than one every W + 9 jobs");
+
+  // serviced job counts lag the re-seeding job by one to three jobs
+  int64_t previous = -1;
+  for (const ChannelEvent &event : watch.events()) {
+    if (event.channel != noisy || !(event.bits & kEventFalseLock)) continue;
+    if (previous >= 0 && int64_t(event.job) - previous < int64_t(s.window) + 9 - 2) {
+      std::snprintf(text, sizeof text, "re-seeds by jobs %" PRId64 " and %u, closer than W + 9", previous, event.job);
+      bench.error(text);
+    }
+    previous = event.job;
+  }
+}
+
+// a phase or frequency step in tracking is reported as a loss within 2 W + 9 jobs, and the channel
+// acquires again with right decisions
+void test_step(Bench &bench, bool frequency) {
+  const Setup s = setup(bench);
+  const unsigned subject = 0;
+  start_neighbours(bench, s.config, {1, 2, 3}, 720);
+  auto source = carrier(4301, 10.0, 0.25);
+  EventWatch watch(bench, kEventLock | kEventLoss);
+  start_channel(bench, subject, s.config, source);
+
+  char text[200];
+  if (!watch.run_until(subject, kEventLock, 0, 8000 * kSymbolCycles)) {
+    bench.error("channel 0 did not lock within 8000 symbols before the step");
+    check_all(bench, 400000);
+    return;
+  }
+  watch.run(2 * s.window * kSymbolCycles);
+  if (lock_state(bench, subject) != 2) bench.error("channel 0 left tracking before the step");
+
+  // the first job that can see the step is at or after sample / 4 - 2
+  const uint64_t sample = source->produced();
+  if (frequency)
+    source->add_frequency_step(sample, 0.1 / 4.0);
+  else
+    source->add_phase_step(sample, CarrierSource::kPi / 2.0);
+  const int64_t step_job = int64_t(sample / 4) - 2;
+  const uint32_t bound = 2 * s.window + 9;
+  const bool lost = watch.run_until(subject, kEventLoss, uint32_t(step_job), (bound + 100) * kSymbolCycles);
+  const int64_t loss_job = event_job(watch, subject, kEventLoss, uint32_t(step_job));
+  std::snprintf(text, sizeof text, "%s step at job %" PRId64 ", loss reported by job %" PRId64 " (limit %" PRId64 ")",
+                frequency ? "frequency" : "phase", step_job, loss_job, step_job + bound);
+  bench.note(text);
+  if (!lost || loss_job > step_job + int64_t(bound)) bench.error("loss of lock not reported within 2 W + 9 jobs");
+
+  const bool again = lost && watch.run_until(subject, kEventLock, uint32_t(loss_job + 1), 8000 * kSymbolCycles);
+  const int64_t relock = again ? event_job(watch, subject, kEventLock, uint32_t(loss_job + 1)) : -1;
+  if (again) watch.run(3000 * kSymbolCycles);
+  const uint32_t losses = read(bench, subject, kRegLossCount);
+  const unsigned state = lock_state(bench, subject);
+  check_all(bench, 400000);
+
+  const DecisionErrors after = decision_errors(bench, subject, *source, size_t(std::max<int64_t>(relock, 0)));
+  std::snprintf(text, sizeof text, "locked again by job %" PRId64 ", LOSS_COUNT %u, BER %.2e (%u of %zu, lag %d)",
+                relock, losses, after.ber, after.errors, after.compared, after.lag);
+  bench.note(text);
+  if (!again) bench.error("channel 0 did not lock again within 8000 symbols");
+  if (losses == 0) bench.error("LOSS_COUNT is zero");
+  if (state != 2) bench.error("channel 0 not in tracking at the end");
+  if (again && (after.compared < 2000 || after.ber >= kLockBer)) bench.error("BER after the new lock not below 1e-2");
+}
+
+// Offsets of half and the whole symbol rate. At 0.5, inside the FDD pull-in range, every run reaches
+// lock by the lock definition; at 1.0, outside it, no run reports lock within 20,000 symbols.
+void test_pull_in(Bench &bench) {
+  const Setup s = setup(bench);
+  constexpr unsigned kRuns = 4;
+  constexpr uint64_t kOutsideSymbols = 20000;
+  std::vector<std::shared_ptr<CarrierSource>> sources;
+  std::vector<EventWatch::Limit> limits;
+  EventWatch watch(bench, kEventLock | kEventLoss);
+  for (unsigned c = 0; c < 2 * kRuns; ++c) {
+    const bool inside = c < kRuns;
+    sources.push_back(carrier(inside ? 4101 + c : 4201 + c - kRuns, 10.0, inside ? 0.5 : 1.0));
+    start_channel(bench, c, s.config, sources.back());
+    limits.push_back({c, sources.back().get(), 4 * (inside ? kRunSymbols : kOutsideSymbols)});
+  }
+  const auto neighbours = start_neighbours(bench, s.config, {8, 9, 10}, 740);
+  for (unsigned k = 0; k < neighbours.size(); ++k) limits.push_back({8 + k, neighbours[k].get(), 4 * kOutsideSymbols});
+  watch.run_samples(limits);
+  check_all(bench, 400000);
+
+  char text[240];
+  for (unsigned c = 0; c < 2 * kRuns; ++c) {
+    const bool inside = c < kRuns;
+    const int64_t lock = event_job(watch, c, kEventLock);
+    const uint32_t locks = read(bench, c, kRegLockCount);
+    const unsigned state = lock_state(bench, c);
+    const DecisionErrors after = decision_errors(bench, c, *sources[c], size_t(std::max<int64_t>(lock, 0)));
+    std::snprintf(text, sizeof text,
+                  "channel %u, offset of %.1f times the symbol rate: first lock by job %" PRId64
+                  ", LOCK_COUNT %u, state %u at the end, BER after lock %.2e (%u of %zu)",
+                  c, inside ? 0.5 : 1.0, lock, locks, state, after.ber, after.errors, after.compared);
+    bench.note(text);
+    if (inside) {
+      if (lock < 0 || lock > kLockJob) bench.error("no lock by job 4000 at half the symbol rate");
+      if (state != 2) bench.error("not in tracking at the end at half the symbol rate");
+      if (after.compared < 1000 || after.ber >= kLockBer) bench.error("BER after lock not below 1e-2");
+    } else if (locks != 0 || lock >= 0) {
+      bench.error("lock reported at the whole symbol rate");
+    }
+  }
+}
+
+// One of four simulations of the acquisition target: ten seeded runs of 6,000 symbols and two
+// neighbours, twelve channels at 10 Msym/s. A run passes by the lock definition of the specification.
+void target_part(Bench &bench, unsigned part) {
+  const Setup s = setup(bench);
+  const std::string build = coherent_build ? "coherent" : "noncoherent";
+  constexpr unsigned kRuns = 10;
+  std::vector<std::shared_ptr<CarrierSource>> sources;
+  std::vector<EventWatch::Limit> limits;
+  EventWatch watch(bench, kEventLock | kEventLoss);
+  for (unsigned c = 0; c < kRuns; ++c) {
+    sources.push_back(carrier(4001 + kRuns * part + c, 10.0, 0.25));
+    start_channel(bench, c, s.config, sources.back());
+    limits.push_back({c, sources.back().get(), 4 * kRunSymbols});
+  }
+  const auto neighbours = start_neighbours(bench, s.config, {10, 11}, 4100 + 2 * part);
+  for (unsigned k = 0; k < neighbours.size(); ++k) limits.push_back({10 + k, neighbours[k].get(), 4 * kRunSymbols});
+  watch.run_samples(limits);
+  check_all(bench, 400000);
+
+  for (unsigned c = 0; c < kRuns; ++c) {
+    const uint64_t seed = 4001 + kRuns * part + c;
+    const int64_t lock = event_job(watch, c, kEventLock);
+    const unsigned state = lock_state(bench, c);
+    const DecisionErrors after = decision_errors(bench, c, *sources[c], size_t(std::max<int64_t>(lock, 0)));
+    std::string reason;
+    if (bench.channel(c).wrong_words)
+      reason = "decisions differ from the bit-true model";
+    else if (lock < 0)
+      reason = "no lock";
+    else if (lock > kLockJob)
+      reason = "first lock after job 4000";
+    else if (state != 2)
+      reason = "not in tracking at the end";
+    else if (after.ber >= kLockBer)
+      reason = "BER after lock not below 1e-2";
+    char text[240];
+    std::snprintf(text, sizeof text,
+                  "run %s seed %" PRIu64 ": %s first lock by job %" PRId64 ", state %u at the end, %u losses, BER after "
+                  "lock %.2e (%u of %zu, lag %d)%s%s",
+                  build.c_str(), seed, reason.empty() ? "PASS" : "MISS", lock, state, watch.count(c, kEventLoss),
+                  after.ber, after.errors, after.compared, after.lag, reason.empty() ? "" : ", ", reason.c_str());
+    std::printf("%s\n", text);
+  }
+}
+
+const TestRegistration noise_only_test("noise_only", 13500000, test_noise_only);
+const TestRegistration phase_step_test("phase_step", 2500000, [](Bench &b) { test_step(b, false); });
+const TestRegistration frequency_step_test("frequency_step", 2500000, [](Bench &b) { test_step(b, true); });
+const TestRegistration pull_in_test("pull_in", 1800000, test_pull_in);
+const TestRegistration target_1_test("target_acquisition_1", 1000000, [](Bench &b) { target_part(b, 0); });
+const TestRegistration target_2_test("target_acquisition_2", 1000000, [](Bench &b) { target_part(b, 1); });
+const TestRegistration target_3_test("target_acquisition_3", 1000000, [](Bench &b) { target_part(b, 2); });
+const TestRegistration target_4_test("target_acquisition_4", 1000000, [](Bench &b) { target_part(b, 3); });
+
+}  // namespace
+}  // namespace tb

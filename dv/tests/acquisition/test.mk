@@ -1,0 +1,50 @@
+ACQUISITION_DIR ?= build/acquisition
+ACQUISITION_PARTS := 1 2 3 4
+ACQUISITION_LOGS := $(foreach build,coherent noncoherent,$(foreach part,$(ACQUISITION_PARTS),\
+	$(ACQUISITION_DIR)/logs/$(build).$(part).log))
+ACQUISITION_REQUIRED := 38
+
+TARGET_TESTS += target-acquisition
+
+.PHONY: target-acquisition acquisition-bins FORCE
+
+# own copy of the harness, so a test-top build running at the same time is not disturbed
+$(ACQUISITION_DIR)/top/%/Vtb_top: FORCE
+	@$(MAKE) --no-print-directory -f dv/tb/test.mk $@ TOP_TB_DIR=$(ACQUISITION_DIR)/top
+
+acquisition-bins: $(ACQUISITION_DIR)/top/coherent/Vtb_top $(ACQUISITION_DIR)/top/noncoherent/Vtb_top
+
+# a simulation that crashes still leaves a log, and its runs then count as misses
+$(ACQUISITION_DIR)/logs/%.log: acquisition-bins
+	@mkdir -p $(ACQUISITION_DIR)/logs
+	@build=$(word 1,$(subst ., ,$*)); part=$(word 2,$(subst ., ,$*)); \
+	$(ACQUISITION_DIR)/top/$$build/Vtb_top target_acquisition_$$part --seed 1 > $@ 2>&1 || true
+
+target-acquisition: acquisition-bins
+	@rm -f $(ACQUISITION_LOGS)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(ACQUISITION_LOGS)
+	@passed=0; failed=0; verdict=0; \
+	for build in coherent noncoherent; do \
+		locked=0; \
+		for part in $(ACQUISITION_PARTS); do \
+			log=$(ACQUISITION_DIR)/logs/$$build.$$part.log; \
+			grep -E "^  (error|simulation|cycle budget|watchdog)" $$log | head -5 | sed "s/^/$$build part $$part:/" || true; \
+			grep -q "^PASS $$build.target_acquisition_$$part$$" $$log || \
+				echo "$$build part $$part: the simulation did not pass its scoreboard, its runs count as misses"; \
+		done; \
+		for seed in $$(seq 4001 4040); do \
+			part=$$(( (seed - 4001) / 10 + 1 )); log=$(ACQUISITION_DIR)/logs/$$build.$$part.log; \
+			line=$$(grep "^run $$build seed $$seed: " $$log || true); \
+			if [ -n "$$line" ] && echo "$$line" | grep -q ": PASS " && grep -q "^PASS $$build.target_acquisition_$$part$$" $$log; then \
+				locked=$$((locked + 1)); passed=$$((passed + 1)); \
+			else \
+				failed=$$((failed + 1)); echo "MISS $$build seed $$seed: $${line:-no result in $$log}"; \
+			fi; \
+		done; \
+		if [ $$locked -ge $(ACQUISITION_REQUIRED) ]; then echo "PASS target-acquisition $$build: $$locked of 40 runs"; \
+		else echo "FAIL target-acquisition $$build: $$locked of 40 runs, $(ACQUISITION_REQUIRED) required"; verdict=1; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$verdict -eq 0
+
+FORCE:
