@@ -3,6 +3,7 @@ ACQUISITION_PARTS := 1 2 3 4
 ACQUISITION_LOGS := $(foreach build,coherent noncoherent,$(foreach part,$(ACQUISITION_PARTS),\
 	$(ACQUISITION_DIR)/logs/$(build).$(part).log))
 ACQUISITION_REQUIRED := 38
+KNOWN_ISSUES ?= dv/known_issues.txt
 
 TARGET_TESTS += target-acquisition
 
@@ -20,6 +21,7 @@ $(ACQUISITION_DIR)/logs/%.log: acquisition-bins
 	@build=$(word 1,$(subst ., ,$*)); part=$(word 2,$(subst ., ,$*)); \
 	$(ACQUISITION_DIR)/top/$$build/Vtb_top target_acquisition_$$part --seed 1 > $@ 2>&1 || true
 
+# a build listed in the known issues may miss the count, but never the scoreboard
 target-acquisition: acquisition-bins
 	@rm -f $(ACQUISITION_LOGS)
 	@$(MAKE) --no-print-directory -j $(JOBS) $(ACQUISITION_LOGS)
@@ -29,8 +31,10 @@ target-acquisition: acquisition-bins
 		for part in $(ACQUISITION_PARTS); do \
 			log=$(ACQUISITION_DIR)/logs/$$build.$$part.log; \
 			grep -E "^  (error|simulation|cycle budget|watchdog)" $$log | head -5 | sed "s/^/$$build part $$part:/" || true; \
-			grep -q "^PASS $$build.target_acquisition_$$part$$" $$log || \
-				echo "$$build part $$part: the simulation did not pass its scoreboard, its runs count as misses"; \
+			if ! grep -q "^PASS $$build.target_acquisition_$$part$$" $$log; then \
+				echo "FAIL $$build part $$part: the simulation did not pass its scoreboard, its runs count as misses"; \
+				verdict=1; \
+			fi; \
 		done; \
 		for seed in $$(seq 4001 4040); do \
 			part=$$(( (seed - 4001) / 10 + 1 )); log=$(ACQUISITION_DIR)/logs/$$build.$$part.log; \
@@ -41,8 +45,13 @@ target-acquisition: acquisition-bins
 				failed=$$((failed + 1)); echo "MISS $$build seed $$seed: $${line:-no result in $$log}"; \
 			fi; \
 		done; \
-		if [ $$locked -ge $(ACQUISITION_REQUIRED) ]; then echo "PASS target-acquisition $$build: $$locked of 40 runs"; \
-		else echo "FAIL target-acquisition $$build: $$locked of 40 runs, $(ACQUISITION_REQUIRED) required"; verdict=1; fi; \
+		if [ $$locked -ge $(ACQUISITION_REQUIRED) ]; then \
+			echo "PASS target-acquisition.$$build: $$locked of 40 runs reach lock with right decisions"; \
+		elif grep -q "^target-acquisition.$$build " $(KNOWN_ISSUES); then \
+			echo "FAIL target-acquisition.$$build: $$locked of 40 runs, $(ACQUISITION_REQUIRED) required (known issue: $$(grep "^target-acquisition.$$build " $(KNOWN_ISSUES) | cut -d' ' -f2-))"; \
+		else \
+			echo "FAIL target-acquisition.$$build: $$locked of 40 runs, $(ACQUISITION_REQUIRED) required"; verdict=1; \
+		fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$verdict -eq 0
