@@ -281,7 +281,7 @@ void FloatModel::run_job(double position, int64_t highest) {
   }
 
   bool errors_valid = false;
-  double e_ted = 0.0, e_ped = 0.0, e_fdd = 0.0, e_mon = 0.0;
+  double e_ted = 0.0, e_ped = 0.0, e_fdd = 0.0, e_mon = 0.0, v_q = 0.0;
   double c_ref = 0.0, c_phase = 0.0;
 
   if (n >= 5) {
@@ -369,6 +369,7 @@ void FloatModel::run_job(double position, int64_t highest) {
       Complex y = rotate(previous_.ontime[m], angle[m]);
       e_mon = (std::conj(monitor_ref_) * dy).real() / 65536.0;
       Complex v = std::conj(monitor_ref_) * y / 65536.0;
+      v_q = std::clamp(v.imag(), -8388608.0, 8388607.0);
       c_ref = std::clamp(v.real() - profile_.coherence_weight * std::fabs(v.imag()), -8388608.0, 8388607.0);
       monitor_ref_ += (y - monitor_ref_) / 8.0;
     }
@@ -438,8 +439,11 @@ void FloatModel::run_job(double position, int64_t highest) {
     int g = state == 2 ? 1 : 0;
     int f = state == 0 ? 0 : 1;
     out.delta = std::clamp(config_.timing_gain[g] * e_ted, -1.0, 1.0);
-    if (state == 0 || state == 3 || !config_.coherent)
+    // in states 1 and 2 the coherent build holds the word and the noncoherent build steers on vq
+    if (state == 0 || state == 3)
       out.nu = wrap_cycles(previous.nu + config_.freq_gain[f] * e_fdd + 0.5) - 0.5;
+    else if (!config_.coherent)
+      out.nu = wrap_cycles(previous.nu + config_.freq_gain[1] * v_q + 0.5) - 0.5;
     // second order during acquisition, in tracking a first-order loop keeps adding its integrator
     if (state != 0 && config_.coherent) {
       if (state != 2 || config_.phase_second_order)
@@ -453,7 +457,7 @@ void FloatModel::run_job(double position, int64_t highest) {
 
   double theta = out.theta > 0.5 ? out.theta - 1.0 : out.theta;
   traces_.push_back({n, tau_, out.nu * config_.sps, 2.0 * kPi * theta, integrator_, lock_,
-                     errors_valid, e_ted, e_ped, e_fdd, e_mon, c_ref, c_phase});
+                     errors_valid, e_ted, e_ped, e_fdd, e_mon, v_q, c_ref, c_phase});
   ++job_;
 }
 

@@ -88,6 +88,7 @@ struct FloatTrace {
   double ped;
   double fdd;
   double monitor;
+  double quadrature;  // vq
   double reference;   // c_ref
   double coherence;   // c_phase
 };
