@@ -326,6 +326,16 @@ decisions are right. It is used in both builds.
    vi    = rnd(Qi*yi + Qq*yq, 16)
    vq    = rnd(Qi*yq - Qq*yi, 16)
    c_ref = sat(vi - ((K * |vq|) >>> 3), 24)
+   e_vq  = sat(vq, 24)
+
+``vq`` always fits in 24 bits, so the saturation only sets the width of
+``e_vq``, which the noncoherent build passes to the frequency loop. Because ``Q``
+before its update lags the signal by ``1 / (1 - a) = 8`` symbols on average,
+``e_vq`` has a mean of about ``|Q| |y| sin(2 pi df / (1 - a))`` for a small
+residual ``df`` in cycles per symbol, positive for a positive residual as for
+``e_fdd``. It is steep near zero and free of the FDD's pattern noise, but it
+is decision directed and turns over near 0.01 cycles per symbol, so it can
+only hold a frequency that the FDD has already found.
 
 The phase coherence ``c_phase`` compares the in-phase and quadrature parts
 of the decision-directed correlation on the PED pulses. It is positive while
@@ -448,7 +458,17 @@ Gains are pairs of a 16-bit unsigned mantissa ``G`` and a shift ``s``. An
 update is ``gain(e) = sat(rnd(e * G, s), 32)``. The timing and phase loops
 use their acquisition gains in lock states 0, 3 and 1 and their tracking
 gains in state 2. The frequency loop uses its acquisition gain in state 0 and
-its tracking gain in every other state. Each channel keeps
+its tracking gain in every other state. Its error ``e_freq`` depends on the
+lock state and the build:
+
+=========  ==================  ==================
+state      coherent build      noncoherent build
+=========  ==================  ==================
+0, 3       ``e_fdd``           ``e_fdd``
+1, 2       no update           ``e_vq``
+=========  ==================  ==================
+
+Each channel keeps
 the frequency word ``nu`` (initial value ``freq_init``), the phase ``theta``
 (initial 0) and the phase integrator ``I`` (initial 0). Job ``n``
 computes its loop outputs as follows. A job without errors (``n < 6``) makes
@@ -457,14 +477,17 @@ no update and outputs ``delta = 0``.
 .. code-block:: text
 
    delta(n) = clamp(gain_timing(e_ted), -65536, 65536) + (reseed ? jump : 0)
-   nu(n)    = nu(n-1) + gain_freq(e_fdd)                       mod 2^32
+   nu(n)    = nu(n-1) + gain_freq(e_freq)                      mod 2^32
    second order:  I(n)     = sat(I(n-1) + gain_phase_int(e_ped), 32)
    first order:   I(n)     = I(n-1)
    both:          theta(n) = theta(n-1) + gain_phase(e_ped) + I(n)  mod 2^32
 
-The frequency loop updates only in lock states 0 and 3 in the coherent build
-(the FDD estimate is held once frequency lock is declared) and in every state
-in the noncoherent build. The phase loop updates only in states 3, 1 and 2,
+In the coherent build the FDD estimate is held once frequency lock is
+declared. In the noncoherent build the same tracking gain that refines the
+FDD estimate in state 3 holds the frequency on ``e_vq`` in states 1 and 2.
+``e_vq`` has a slope ``k_vq`` about ten times that of the FDD for GMSK, so
+the loop is correspondingly wider there (the loop files give ``k_vq`` and the
+resulting bandwidth). The phase loop updates only in states 3, 1 and 2,
 and only in the coherent build, so its integrator absorbs the residual that
 the FDD leaves before the estimate is held. Every job whose lock state ``L``
 is 0 clears the integrator (``I(n) = 0``) and holds ``theta``, so that a
@@ -677,8 +700,9 @@ TED uses the start-state reference of the depth-one branch:
 
    e_ted = sat(rnd(Qsi(D)*dyi + Qsq(D)*dyq, 15), 24)
 
-with ``dy`` summed over the TED mask as in the monitor TED. The FDD, the
-monitor TED and the loops are as in the coherent build.
+with ``dy`` summed over the TED mask as in the monitor TED. The FDD and the
+monitor TED are as in the coherent build. The frequency loop runs on
+``e_vq`` in states 1 and 2 (see Loop filters), and there is no phase loop.
 
 Decisions and egress
 --------------------
