@@ -517,8 +517,9 @@ integrator takes up the residual that the FDD leaves. The first window with
 a good reference coherence moves the channel to state 1, where the coherent
 build holds the FDD word, and a window that is also timing good and phase
 good declares tracking and raises the lock event. The noncoherent build
-walks the same states without a phase loop, with the FDD at its tracking gain
-from state 3 on.
+walks the same states without a phase loop. Its FDD refines the estimate at
+the tracking gain in state 3, and from state 1 on the frequency loop runs on
+``e_vq``, which holds the residual near zero.
 
 This sequence replaces one in which frequency lock was declared on the window
 sum of the FDD error and the phase loop started only once the word was held.
@@ -533,6 +534,16 @@ phase slips, the old monitor declared tracking at a BER near 0.3 in 11 of its
 16 misses in 40 runs. Running the phase loop while the FDD refines removes
 the first cause, and judging lock on ``c_ref`` and ``c_phase`` removes the
 second.
+
+The noncoherent build cannot rely on the FDD once the channel has found the
+frequency. Its word still jitters by about 0.005 cycles per symbol rms at
+``B_nu T_s = 1e-4``, while the references with ``a = 0.875`` keep ``c_ref``
+positive only below a residual of about 0.009, so with the FDD in every state
+only 27 of 100 tuning runs locked. ``e_vq`` holds the residual within about
+0.001 in tracking. It cannot take over in state 3, because it turns over
+near 0.01 cycles per symbol and is slightly negative from 0.05 to 0.3, so a
+channel that entered state 3 with a large residual would drift and never
+leave it (64 of 100 tuning runs locked that way).
 
 From a carrier offset of a quarter of the symbol rate the FDD word reaches
 its noise floor about 160 symbols after the context starts, so the window
@@ -602,7 +613,7 @@ mode       build         W     timing      frequency   phase       frequency   p
 =========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
 GMSK       coherent      256   1.4e-2,     5e-3,       3e-2,       89,600      640,000      258,206
                                1e-3        5e-4        1e-2
-GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 1e-4  none        25,600      waived       8,405
+GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 5e-4  none        12,800      waived       8,405
 2RC        coherent      512   1.4e-2,     5e-3,       3e-2,       76,800      614,400      712,502
                                1e-3        2e-4        1e-2
 2RC        noncoherent   512   5e-3, 1e-3  5e-3, 1e-4  none        waived      waived       26,153
@@ -611,7 +622,10 @@ GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 1e-4  none        25,600      w
 3RC        noncoherent   4096  5e-3, 1e-3  5e-3, 1e-4  none        waived      waived       470,448
 =========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
 
-The false-lock threshold is 150,000 for 3RC, whose monitor uses pulse 1, and
+In the noncoherent build the tracking frequency bandwidth is that of the FDD
+in state 3. The same gain gives the ``e_vq`` loop of states 1 and 2 a
+bandwidth of 4.9e-3 for GMSK and 1.1e-3 for 2RC and 3RC. The false-lock
+threshold is 150,000 for 3RC, whose monitor uses pulse 1, and
 ``0xFFFFFFFF`` otherwise. 3RC uses ``1e-2`` for its second-order phase
 acquisition gains and ``4e-2`` for the first-order one. The GMSK thresholds are about a quarter of the
 locked mean of ``c_ref`` and four tenths of that of ``c_phase`` (1,280 and
@@ -619,8 +633,13 @@ locked mean of ``c_ref`` and four tenths of that of ``c_phase`` (1,280 and
 -400 and -360. The 2RC thresholds lie between the locked values (411 and
 2,807 per symbol at 12 dB) and those of a slipping carrier (-69 and 383). The
 3RC statistics do not separate lock, so 3RC waives both conditions and
-relies on the timing and false-lock conditions. The timing thresholds allow a
-mean timing error of 0.1 symbol.
+relies on the timing and false-lock conditions. The noncoherent GMSK
+frequency threshold is 50 per symbol against a locked mean of about 1,250,
+because the locked window sums have a heavy lower tail (0.1 % of the windows
+in tracking fall below 144 per symbol) and every false loss sends the
+channel back to state 0. From an offset of the symbol rate no run reported
+lock within 20,000 symbols even with a threshold of zero. The timing
+thresholds allow a mean timing error of 0.1 symbol.
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -634,15 +653,15 @@ run                                            result              seeds
 =============================================  ==================  ===========
 GMSK coherent, target conditions               39 of 40 (38        4001 to
                                                needed), 4033 late  4040
-GMSK noncoherent, target conditions            11 of 40            4001 to
-                                                                   4040
+GMSK noncoherent, target conditions            40 of 40, latest    4001 to
+                                               at job 3,080        4040
 GMSK pull-in check                             10 of 10 at 0.5,    4101 to
                                                none of 10 at 1.0   4110, 4201
                                                                    to 4210
 GMSK coherent, target conditions               199 of 200          9200 to
                                                                    9399
-GMSK noncoherent, target conditions            27 of 100           9200 to
-                                                                   9299
+GMSK noncoherent, target conditions            975 of 1,000        9000 to
+                                                                   9999
 2RC coherent, Es/N0 12 dB, otherwise as the    20 of 40            9040 to
 target                                                             9079
 3RC coherent, Es/N0 12 dB, no frequency loop,  20 of 20            9600 to
@@ -651,11 +670,9 @@ target                                                             9079
 the symbol rate, lock by symbol 30,000                             9619
 =============================================  ==================  ===========
 
-The noncoherent build misses the target. Its FDD word still jitters by about
-0.005 cycles per symbol rms at the tracking bandwidth ``1e-4``, while the
-noncoherent references with ``a = 0.875`` keep ``c_ref`` positive only below
-a residual of about 0.009, so runs either lock late or lose lock again. 3RC
-does not acquire from a quarter of the symbol rate because its FDD word
+Of the 25 noncoherent tuning misses, 17 locked in time and then reported one
+loss of lock while the frequency was still right (in the runs examined, on a
+window with a low ``c_ref``), 7 locked late and 1 never locked. 3RC does not acquire from a quarter of the symbol rate because its FDD word
 jitters by 0.096 cycles per symbol at the acquisition bandwidth.
 
 Loss of lock

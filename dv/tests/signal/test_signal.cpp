@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdlib>
 #include <cstdio>
@@ -291,6 +292,36 @@ void test_ber() {
   }
 }
 
+void test_vq_slope() {
+  // the noncoherent frequency gain assumes the loop file's kp_vq, measured by the generator on the true path
+  run("vq_slope_gmsk", [&] {
+    FloatProfile p = load_float_profile(profile_path("gmsk"));
+    LoopSettings loop(loop_path("gmsk"));
+    const double step = 0.002;
+    std::array<double, 2> mean{};
+    for (int k = 0; k < 2; ++k) {
+      FloatModel model(p, open_loop(loop, 4, false));
+      CpmSettings s = modes()[0].signal;
+      s.freq_offset = k ? step : -step;
+      s.seed = 300;
+      CpmModulator source(s);
+      feed(model, source, 4 * 6000);
+      int count = 0;
+      for (const auto& t : model.traces()) {
+        if (!t.errors_valid || t.job < 100) continue;
+        mean[k] += t.quadrature;
+        ++count;
+      }
+      mean[k] /= count;
+    }
+    double slope = (mean[1] - mean[0]) / (2.0 * step);
+    double expected = loop.number("kp_vq");
+    char detail[160];
+    std::snprintf(detail, sizeof detail, "slope %.4g per cycle per symbol, kp_vq %.4g, within 10%%", slope, expected);
+    check(std::fabs(slope / expected - 1.0) < 0.1, "vq_slope_gmsk", detail);
+  });
+}
+
 // A seeded run draws the sign of the carrier offset, the timing offset and the phase from its
 // seed. It reaches lock when its first lock event comes by job 4,000 and it is still tracking at
 // the end, and its decisions are right when the BER from that event to the end is below 1e-2.
@@ -434,6 +465,7 @@ int main(int argc, char** argv) {
   test_modulator();
   test_noiseless();
   test_ber();
+  test_vq_slope();
   test_acquisition();
   test_pull_in();
   std::printf("%d known issues failed\n", known_failed);
