@@ -637,8 +637,8 @@ relies on the timing and false-lock conditions. The noncoherent GMSK
 frequency threshold is 50 per symbol against a locked mean of about 1,250,
 because the locked window sums have a heavy lower tail (0.1 % of the windows
 in tracking fall below 144 per symbol) and every false loss sends the
-channel back to state 0. From an offset of the symbol rate no run reported
-lock within 20,000 symbols even with a threshold of zero. The timing
+channel back to state 0. From an offset of the symbol rate none of 20 runs
+reported lock within 20,000 symbols, even with a threshold of zero. The timing
 thresholds allow a mean timing error of 0.1 symbol.
 
 Measured results
@@ -672,7 +672,8 @@ the symbol rate, lock by symbol 30,000                             9619
 
 Of the 25 noncoherent tuning misses, 17 locked in time and then reported one
 loss of lock while the frequency was still right (in the runs examined, on a
-window with a low ``c_ref``), 7 locked late and 1 never locked. 3RC does not acquire from a quarter of the symbol rate because its FDD word
+window with a low ``c_ref``), 7 locked late and 1 never locked. 3RC does
+not acquire from a quarter of the symbol rate because its FDD word
 jitters by 0.096 cycles per symbol at the acquisition bandwidth.
 
 Loss of lock
