@@ -342,7 +342,7 @@ pg::Config detection_config(const LoopSettings &loop, uint32_t symrate) {
   config.reg[pg::REG_GAIN_PHASE_TRK] = loop.number("gain_phase_bt0.01");
   config.reg[pg::REG_GAIN_PHINT_ACQ] = 0;
   config.reg[pg::REG_GAIN_PHINT_TRK] = 0;
-  config.reg[pg::REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[pg::REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
   config.reg[pg::REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
   return config;
 }
@@ -471,10 +471,10 @@ void test_probe_false_crossing(Bench &bench) {
   config.reg[pg::REG_SYMRATE] = 8000;
   config.reg[pg::REG_SPS] = 0x4000;
   config.reg[pg::REG_LOCK_WINDOW] = window;
-  config.reg[pg::REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[pg::REG_FREQ_THRESHOLD] = loop.number("threshold_freq");
   const uint64_t file_window = loop.number("lock_window");
   config.reg[pg::REG_TIMING_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_timing")) * window / file_window);
-  config.reg[pg::REG_PHASE_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_phase")) * window / file_window);
+  config.reg[pg::REG_PHASE_THRESHOLD] = loop.number("threshold_phase");
   config.reg[pg::REG_FALSE_THRESHOLD] = 18 * window;
   config.reg[pg::REG_RESEED_JUMP] = 0x10000;
   pg::Config probing = config;

@@ -98,12 +98,12 @@ Config receiver(const LoopFile &loop) {
   config.reg[REG_GAIN_PHASE_ACQ] = loop.number("gain_phase_acq");
   config.reg[REG_GAIN_PHASE_TRK] = loop.number("gain_phase_trk");
 
-  // thresholds of the loop file are for its own window length
+  // the coherence thresholds of 3RC are waived, so only the timing threshold scales with the window
   const uint64_t file_window = loop.number("lock_window");
   config.reg[REG_LOCK_WINDOW] = kWindow;
-  config.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[REG_FREQ_THRESHOLD] = loop.number("threshold_freq");
   config.reg[REG_TIMING_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_timing")) * kWindow / file_window);
-  config.reg[REG_PHASE_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_phase")) * kWindow / file_window);
+  config.reg[REG_PHASE_THRESHOLD] = loop.number("threshold_phase");
   config.reg[REG_FALSE_THRESHOLD] = kFalseThreshold;
   config.reg[REG_RESEED_JUMP] = kReseedJump;
   return config;

@@ -64,7 +64,7 @@ Config bit_true_config(const LoopSettings &loop) {
   config.reg[REG_GAIN_PHASE_ACQ] = word(loop, "gain_phase_bt0.01");
   config.reg[REG_GAIN_PHASE_TRK] = word(loop, "gain_phase_bt0.01");
   config.reg[REG_LOCK_WINDOW] = word(loop, "lock_window");
-  config.reg[REG_FREQ_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
   config.reg[REG_TIMING_THRESHOLD] = word(loop, "threshold_timing");
   config.reg[REG_PHASE_THRESHOLD] = word(loop, "threshold_phase");
   config.reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
@@ -79,7 +79,7 @@ FloatConfig reference_config(const LoopSettings &loop) {
                        loop.number("gamma_phase_bt0.01") / 4294967296.0};
   config.freq_gain = {0.0, 0.0};
   config.phint_gain = {0.0, 0.0};
-  config.freq_threshold = 4294967295.0;
+  config.freq_threshold = 2147483647.0;
   config.false_threshold = 4294967295.0;
   return config;
 }
