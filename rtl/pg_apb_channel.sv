@@ -105,8 +105,8 @@ module pg_apb_channel
     cfg                 = '0;
     cfg.sps             = SPS_W'(SPS_MIN);
     cfg.lock_window     = 16'd64;
-    cfg.freq_threshold  = '1;
-    cfg.phase_threshold = '1;
+    cfg.freq_threshold  = COHERENCE_THRESHOLD_RESET;
+    cfg.phase_threshold = COHERENCE_THRESHOLD_RESET;
     cfg.false_threshold = '1;
     return cfg;
   endfunction

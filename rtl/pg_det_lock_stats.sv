@@ -17,6 +17,7 @@ module pg_det_lock_stats
     input  logic signed [               Y_W-1:0]              monitor_yq_s5,
     input  logic signed [             SUM_W-1:0]              quadrature_s6,
     output logic signed [             ERR_W-1:0]              c_ref_s11,
+    output logic signed [             ERR_W-1:0]              vq_s11,
     output logic signed [             ERR_W-1:0]              c_phase_s11
 );
 
@@ -123,12 +124,16 @@ module pg_det_lock_stats
     end
   end
 
-  // quadrature magnitude
+  // quadrature magnitude, and the quadrature error for the noncoherent
+  // frequency loop
   logic signed [CORRELATION_W-1:0] reference_in_phase_s9;
   logic [CORRELATION_W-1:0] reference_magnitude_s9;
+  logic signed [ERR_W-1:0] vq_s9;
+  logic signed [ERR_W-1:0] vq_s10;
 
   always_ff @(posedge clk) begin
     if (stage_valid[8]) begin
+      vq_s9 <= saturate_error(DIFF_W'(reference_quadrature_s8));
       reference_in_phase_s9 <= reference_in_phase_s8;
       reference_magnitude_s9 <= reference_quadrature_s8[CORRELATION_W-1]
           ? CORRELATION_W'(-reference_quadrature_s8) : CORRELATION_W'(reference_quadrature_s8);
@@ -141,6 +146,7 @@ module pg_det_lock_stats
 
   always_ff @(posedge clk) begin
     if (stage_valid[9]) begin
+      vq_s10 <= vq_s9;
       reference_in_phase_s10 <= reference_in_phase_s9;
       reference_weighted_s10 <= WEIGHTED_W'(weight_s[9]) * WEIGHTED_W'(reference_magnitude_s9);
     end
@@ -149,8 +155,11 @@ module pg_det_lock_stats
   // reference coherence
   always_ff @(posedge clk) begin
     if (stage_valid[10]) begin
-      c_ref_s11 <= saturate_error(DIFF_W'(reference_in_phase_s10)
-          - DIFF_W'(reference_weighted_s10 >> COHERENCE_WEIGHT_FRAC_W));
+      vq_s11 <= vq_s10;
+      c_ref_s11 <= saturate_error(
+          DIFF_W'(reference_in_phase_s10)
+          - DIFF_W'(reference_weighted_s10 >> COHERENCE_WEIGHT_FRAC_W)
+      );
     end
   end
 

@@ -673,6 +673,7 @@ module pg_error_detectors
   // lock statistics, results in stage 11
   logic signed [ERR_W-1:0] c_ref_s11;
   logic signed [ERR_W-1:0] c_phase_s11;
+  logic signed [ERR_W-1:0] vq_s11;
 
   pg_det_lock_stats #(
       .COHERENT(COHERENT),
@@ -703,6 +704,7 @@ module pg_error_detectors
       .monitor_yq_s5(monitor_yq_s5),
       .quadrature_s6(ped_sum_s6),
       .c_ref_s11(c_ref_s11),
+      .vq_s11(vq_s11),
       .c_phase_s11(c_phase_s11)
   );
 
@@ -737,6 +739,7 @@ module pg_error_detectors
   assign errors_final.monitor = monitor_error_s11;
   assign errors_final.c_ref   = c_ref_s11;
   assign errors_final.c_phase = c_phase_s11;
+  assign errors_final.vq      = vq_s11;
 
   // outputs
   always_ff @(posedge clk or negedge rst_n) begin

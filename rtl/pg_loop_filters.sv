@@ -156,6 +156,7 @@ module pg_loop_filters
   logic errors_valid_s1;
   logic signed [ERR_W-1:0] ted_error_s1;
   logic signed [ERR_W-1:0] fdd_error_s1;
+  logic signed [ERR_W-1:0] vq_error_s1;
   logic signed [ERR_W-1:0] ped_error_s1;
 
   always_ff @(posedge clk) begin
@@ -164,6 +165,7 @@ module pg_loop_filters
       errors_valid_s1 <= det_loop_errors_valid;
       ted_error_s1    <= det_loop_errors.ted;
       fdd_error_s1    <= det_loop_errors.fdd;
+      vq_error_s1     <= det_loop_errors.vq;
       ped_error_s1    <= det_loop_errors.ped;
     end
   end
@@ -177,6 +179,7 @@ module pg_loop_filters
   logic probe_ted_s1;
   logic probe_ped_s1;
   logic probe_fdd_s1;
+  logic freq_vq_s1;
   loop_control_t control_s1;
 
   assign select_cfg = regs_active_cfg[job_s1.channel];
@@ -185,6 +188,11 @@ module pg_loop_filters
   assign probe_ted_s1 = monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_TED);
   assign probe_ped_s1 = monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_PED);
   assign probe_fdd_s1 = monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_FDD);
+
+  // the noncoherent build holds the frequency on the quadrature correlation
+  // once the FDD estimate has been refined
+  assign freq_vq_s1 = !COHERENT && ((monitor_loop_lock_state_s1 == LOCK_SYNC_ACQ)
+      || (monitor_loop_lock_state_s1 == LOCK_TRACK));
 
   always_comb begin
     control_s1.timing_update = errors_valid_s1 && !probe_ted_s1;
@@ -200,7 +208,7 @@ module pg_loop_filters
   job_t job_s2;
   loop_control_t control_s2;
   logic signed [ERR_W-1:0] ted_error_s2;
-  logic signed [ERR_W-1:0] fdd_error_s2;
+  logic signed [ERR_W-1:0] freq_error_s2;
   logic signed [ERR_W-1:0] ped_error_s2;
   gain_t gain_timing_s2;
   gain_t gain_freq_s2;
@@ -212,7 +220,7 @@ module pg_loop_filters
       job_s2 <= job_s1;
       control_s2 <= control_s1;
       ted_error_s2 <= ted_error_s1;
-      fdd_error_s2 <= fdd_error_s1;
+      freq_error_s2 <= freq_vq_s1 ? vq_error_s1 : fdd_error_s1;
       ped_error_s2 <= ped_error_s1;
       gain_timing_s2 <= tracking_s1 ? select_cfg.gain_timing.track : select_cfg.gain_timing.acquire;
       gain_freq_s2 <= freq_tracking_s1 ? select_cfg.gain_freq.track : select_cfg.gain_freq.acquire;
@@ -247,7 +255,7 @@ module pg_loop_filters
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (fdd_error_s2),
+      .error        (freq_error_s2),
       .gain         (gain_freq_s2),
       .result       (freq_gain_s5)
   );

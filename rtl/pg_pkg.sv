@@ -79,6 +79,7 @@ package pg_pkg;
   localparam int unsigned COHERENCE_WEIGHT_W = 5;
   localparam int unsigned COHERENCE_WEIGHT_FRAC_W = 3;
   localparam int unsigned LOCK_SUM_W = 40;
+  localparam logic [31:0] COHERENCE_THRESHOLD_RESET = 32'h7FFF_FFFF;
   localparam int unsigned PROBE_SUM_W = 48;
   localparam int unsigned PROBE_COUNT_W = 16;
 
@@ -236,6 +237,7 @@ package pg_pkg;
     logic signed [ERR_W-1:0] monitor;
     logic signed [ERR_W-1:0] c_ref;
     logic signed [ERR_W-1:0] c_phase;
+    logic signed [ERR_W-1:0] vq;
   } errors_t;
 
   // loop outputs of one job, applied by the front end three jobs later

@@ -40,3 +40,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'ontime'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'angle'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'ped_mask_s4'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'quadrature_s6'*"
+
+// the monitor takes every error of a job but never the quadrature error of the frequency loop
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_lock_monitor.sv" -match "*'errors_s1'*"
