@@ -104,6 +104,10 @@ int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq, unsig
   return sat(vi - ((int64_t(weight) * std::abs(vq)) >> 3), 24);
 }
 
+int64_t quadrature_correlation(const Cplx &reference, int64_t yi, int64_t yq) {
+  return sat(rnd(reference.i * yq - reference.q * yi, 16), 24);
+}
+
 int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight) {
   return sat(std::abs(ci) - ((int64_t(weight) * std::abs(cq)) >> 3), 24);
 }
@@ -432,6 +436,7 @@ Errors ChannelModel::detectors(const FilterOutputs &fresh) {
   err.monitor = sat(rnd(monitor_ref_.i * mdyi + monitor_ref_.q * mdyq, 16), 24);
   const unsigned weight = profile_.coherence_weight();
   err.c_ref = reference_coherence(monitor_ref_, yi, yq, weight);
+  err.vq = quadrature_correlation(monitor_ref_, yi, yq);
   if (coherent_) {
     int64_t ci = 0, cq = 0;
     for (unsigned p = 0; p < 4; ++p)
@@ -493,8 +498,13 @@ LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid,
     out.delta = clamp(gain(REG_GAIN_TIMING_ACQ, errors.ted), -65536, 65536);
     if (reseed) out.delta += config_.reseed_jump();
   }
-  if ((!coherent_ || lock == 0 || lock == 3) && !(probing && probe == 2))
-    nu_ = uint32_t(uint64_t(nu_) + uint64_t(gain(REG_GAIN_FREQ_ACQ, errors.fdd)));
+  // the noncoherent build holds the frequency on the monitor quadrature correlation from state 1 on
+  if (!(probing && probe == 2)) {
+    if (lock == 0 || lock == 3)
+      nu_ = uint32_t(uint64_t(nu_) + uint64_t(gain(REG_GAIN_FREQ_ACQ, errors.fdd)));
+    else if (!coherent_)
+      nu_ = uint32_t(uint64_t(nu_) + uint64_t(gain(REG_GAIN_FREQ_ACQ, errors.vq)));
+  }
 
   // the phase loop is second order in states 3 and 1, and first order in state 2 holds the integrator
   if (coherent_ && lock != 0 && !(probing && (probe == 1 || probe == 2))) {

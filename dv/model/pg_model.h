@@ -124,6 +124,7 @@ struct Errors {
   int64_t monitor = 0;
   int64_t c_ref = 0;
   int64_t c_phase = 0;
+  int64_t vq = 0;
 };
 
 // window sums Sr, St, Sc and Sm of the lock monitor
@@ -149,6 +150,7 @@ struct Judgement {
 };
 
 int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq, unsigned weight);
+int64_t quadrature_correlation(const Cplx &reference, int64_t yi, int64_t yq);
 int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight);
 LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config);
 Judgement judge(unsigned state, const LockConditions &conditions);

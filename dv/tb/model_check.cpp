@@ -339,6 +339,14 @@ void check_lock_statistics() {
   expect("c_ref saturates low", reference_coherence({-524288, -524288}, 1048576, -1048576, 8), -8388608);
   expect("c_ref saturates high", reference_coherence({524287, 524287}, 2097152, 2097152, 8), 8388607);
 
+  expect("e_vq aligned", quadrature_correlation({625, 188}, 5000, 1500), 0);
+  expect("e_vq quadrature", quadrature_correlation({0, 1000}, 1000, 0), -15);
+  expect("e_vq positive", quadrature_correlation({1000, 0}, 0, 1000), 15);
+  expect("e_vq rounds half up", quadrature_correlation({0, -1}, 32768, 0), 1);
+  expect("e_vq negative half", quadrature_correlation({0, 1}, 32768, 0), 0);
+  expect("e_vq saturates high", quadrature_correlation({524287, -524288}, 4194304, 4194304), 8388607);
+  expect("e_vq saturates low", quadrature_correlation({-524288, 524287}, 4194304, 4194304), -8388608);
+
   expect("c_phase in phase", phase_coherence(5000, 1500, 8), 3500);
   expect("c_phase quadrature", phase_coherence(1500, -5000, 8), -3500);
   expect("c_phase negative ci", phase_coherence(-5000, 1500, 8), 3500);
@@ -378,6 +386,7 @@ void check_lock_statistics() {
     expect(name + " c_ref job 11", trace[11].errors.c_ref, 203);
     expect(name + " c_phase job 6", trace[6].errors.c_phase, coherent ? 3500 : 0);
     expect(name + " c_phase job 9", trace[9].errors.c_phase, coherent ? 3500 : 0);
+    expect(name + " e_vq job 7", trace[7].errors.vq, 0);
   }
   ChannelModel rotated(true, basic_config(), two_state_profile(0, entries));
   rotated.set_trace(true);
@@ -689,6 +698,40 @@ void check_loops() {
   }
 }
 
+// the noncoherent frequency loop runs on e_fdd in states 0 and 3 and on e_vq in states 1 and 2
+void check_noncoherent_frequency() {
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0x80000000u, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 16;
+  config.reg[REG_GAIN_FREQ_ACQ] = 1;
+  config.reg[REG_GAIN_FREQ_TRK] = 2;
+  for (bool coherent : {false, true}) {
+    const std::string name = coherent ? "coherent" : "noncoherent";
+    ChannelModel model(coherent, config, two_state_profile(0, entries));
+    model.set_trace(true);
+    std::mt19937 random(9);
+    for (unsigned k = 0; k < 4 * 100; ++k) model.push(int16_t(random() % 4000 + 8000), int16_t(random() % 8000 - 4000));
+    model.run();
+    const auto &trace = model.trace();
+    bool ok = true;
+    bool saw_state[4] = {false, false, false, false};
+    int vq_nonzero = 0;
+    uint32_t nu = 0;
+    for (unsigned n = 6; n < trace.size(); ++n) {
+      const unsigned lock = trace[n].lock_state;
+      saw_state[lock] = true;
+      if (lock == 0) nu += uint32_t(trace[n].errors.fdd);
+      if (lock == 3) nu += uint32_t(2 * trace[n].errors.fdd);
+      if ((lock == 1 || lock == 2) && !coherent) nu += uint32_t(2 * trace[n].errors.vq);
+      vq_nonzero += (lock == 1 || lock == 2) && trace[n].errors.vq != 0;
+      ok &= trace[n].loop.nu == nu;
+    }
+    expect_true(name + " frequency error by lock state", ok);
+    expect_true(name + " walk reached state 2", saw_state[1] && saw_state[2] && saw_state[3]);
+    expect_true(name + " e_vq not trivial", vq_nonzero > 10);
+  }
+}
+
 void check_probe_freeze() {
   const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
   Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
@@ -777,6 +820,7 @@ int main() {
   check_state_table();
   check_lock_monitor();
   check_loops();
+  check_noncoherent_frequency();
   check_probe_freeze();
   check_random_run(true);
   check_random_run(false);
