@@ -24,7 +24,7 @@ constexpr bool kCoherent = COHERENT_BUILD != 0;
 constexpr int kChannels = 16;
 constexpr int kPulses = 4;
 constexpr int kCfgBits = 438;
-constexpr int kErrorsBits = 6 * 24;
+constexpr int kErrorsBits = 7 * 24;
 constexpr int kOldErrorsBits = 4 * 24;
 int print_limit = 20;
 
@@ -227,7 +227,7 @@ struct JobExpect {
   uint32_t index = 0;
   bool errors_valid = false;
   int64_t ted = 0, ped = 0, fdd = 0, mon = 0;
-  int64_t c_ref = 0, c_phase = 0;
+  int64_t c_ref = 0, c_phase = 0, vq = 0;
   bool lock = false, loss = false, false_lock = false;
   bool judged = false;
   int lock_state_before = 0;
@@ -342,6 +342,7 @@ struct ChannelModel {
       const int64_t vi = rnd(qi * yi + qq * yq, 16);
       const int64_t vq = rnd(qi * yq - qq * yi, 16);
       x.c_ref = sat(vi - ((int64_t(weight) * std::llabs(vq)) >> 3), 24);
+      x.vq = sat(vq, 24);
       qi = sat(qi + rnd(yi - qi, 3), 20);
       qq = sat(qq + rnd(yq - qq, 3), 20);
     }
@@ -430,8 +431,10 @@ struct ChannelModel {
     if (ev) {
       if (!(frozen && probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
       if (reseed) delta += cfg.jump;
-      if (!(frozen && probe_select == 2) && (!kCoherent || lread == 0 || lread == 3)) {
+      if (!(frozen && probe_select == 2) && (lread == 0 || lread == 3)) {
         nu = uint32_t(nu + uint32_t(note(x.fdd, cfg.freq[gf])));
+      } else if (!(frozen && probe_select == 2) && !kCoherent) {
+        nu = uint32_t(nu + uint32_t(note(x.vq, cfg.freq[1])));
       }
       if (kCoherent && !(frozen && (probe_select == 1 || probe_select == 2)) && lread != 0) {
         const int64_t gp = note(x.ped, cfg.phase[g]);
@@ -600,7 +603,7 @@ class Bench {
     check(top_->cfg_bits == kCfgBits, "configuration width", 0, 0);
     errors_bits_ = harness_errors_bits(top_.get(), 0);
     char buf[120];
-    std::snprintf(buf, sizeof buf, "errors_bits %u, expected %d (c_ref and c_phase are not checked otherwise)",
+    std::snprintf(buf, sizeof buf, "errors_bits %u, expected %d (the lock statistics are not checked otherwise)",
                   errors_bits_, kErrorsBits);
     if (!model_only) check(errors_bits_ == kErrorsBits, "errors layout", 0, 0, buf);
     if (!model_only) check(weights_driven_, "profile_coherence_weight port present", 0, 0);
@@ -799,11 +802,11 @@ class Bench {
         if (x.errors_valid && !model_only) {
           const uint32_t *w = top_->det_loop_errors.data();
           const bool statistics = errors_bits_ == unsigned(kErrorsBits);
-          const int64_t got[6] = {errors_field(w, 0), errors_field(w, 1), errors_field(w, 2), errors_field(w, 3),
-                                  statistics ? errors_field(w, 4) : 0, statistics ? errors_field(w, 5) : 0};
-          const int64_t exp[6] = {x.ted, x.ped, x.fdd, x.mon, x.c_ref, x.c_phase};
-          const char *names[6] = {"e_ted", "e_ped", "e_fdd", "e_mon", "c_ref", "c_phase"};
-          for (int k = 0; k < (statistics ? 6 : 4); k++) {
+          int64_t got[7] = {0, 0, 0, 0, 0, 0, 0};
+          for (int k = 0; k < (statistics ? 7 : 4); k++) got[k] = errors_field(w, k);
+          const int64_t exp[7] = {x.ted, x.ped, x.fdd, x.mon, x.c_ref, x.c_phase, x.vq};
+          const char *names[7] = {"e_ted", "e_ped", "e_fdd", "e_mon", "c_ref", "c_phase", "e_vq"};
+          for (int k = 0; k < (statistics ? 7 : 4); k++) {
             char buf[120];
             std::snprintf(buf, sizeof buf, "got %lld expected %lld", (long long)got[k], (long long)exp[k]);
             check(got[k] == exp[k], names[k], c, x.index, buf);
@@ -1155,8 +1158,10 @@ void test_lock_walk(Result &r, uint64_t seed) {
     int64_t step = 0;
     if (state == 0) {
       step = acquire;
-    } else if (state == 3 || !kCoherent) {
+    } else if (state == 3) {
       step = track;
+    } else if (!kCoherent) {
+      step = gain(x->second.vq, cfg.freq[1]);
     }
     if (acquire != track) distinct[state]++;
     checked[state]++;
