@@ -19,7 +19,7 @@ MODES = {
     "gmsk": dict(shape="gauss", length=4, bt=0.25, h=0.5, m=2,
                  detect=(0, 1), ted=(0, 1), ped=(0, 1), fdd=0, monitor=0),
     "2rc_h14": dict(shape="rc", length=2, h=0.25, m=4,
-                    detect=(0, 1, 2), ted=(0,), ped=(0,), fdd=0, monitor=0),
+                    detect=(0, 1, 2), ted=(0,), ted_nc=(0, 1, 2), ped=(0,), fdd=0, monitor=0),
     "3rc_h12": dict(shape="rc", length=3, h=0.5, m=4,
                     detect=(0, 1, 2, 3), ted=(0, 1), ped=(0, 1), fdd=0, monitor=1),
 }
@@ -32,7 +32,8 @@ LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3
 # freq_level and phase_level are the least mean c_ref and c_phase per symbol,
 # None waives the condition. timing_limit is the largest mean timing error in
 # symbols, false_level the least mean |e_mon| per symbol of a false lock.
-# phase2, where given, replaces phase for the second-order gains.
+# phase2, where given, replaces phase for the second-order gains. jump, where
+# given, is the re-seed jump in symbols, otherwise it is one input sample.
 # The phase loop oscillates above about 5e-2 because of its delay of about
 # seven symbols. The noncoherent frequency tracking bandwidth is that of the
 # FDD in state 3. The same gain drives vq in states 1 and 2, where the ratio
@@ -46,8 +47,13 @@ TUNING = {
     "2rc_h14": dict(
         coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=512,
                       freq_level=150, phase_level=1200, timing_limit=0.1, false_level=None),
-        noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=512,
-                         freq_level=None, timing_limit=0.1, false_level=None)),
+        # The noncoherent TED has a second stable zero near -0.37 symbol. With pulses 0 to 2
+        # in the TED that zero sits where the monitor on pulse 0 is not zero, so the monitor
+        # sees it, and a half-symbol jump lands in the pull-in range of the true zero.
+        # The tight timing limit keeps the window after a jump, where the TED and the
+        # monitor agree, from re-seeding again.
+        noncoherent=dict(timing=(2.5e-3, 1e-3), freq=(5e-3, 1e-4), window=768,
+                         freq_level=None, timing_limit=0.0125, false_level=30, jump=0.5)),
     # the false-lock monitor of 3RC needs pulse 1 and a long window
     "3rc_h12": dict(
         coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(4e-2, 1e-2), phase2=(1e-2, 1e-2),
@@ -527,6 +533,7 @@ def detector_errors(taps, trellis, comps, mode, line, u, symbols):
     tilt = trellis["tilt"]
     angles = [true_angles(comps[p], mode, u[:symbols]) for p in range(4)]
     ted, ped, fdd, mon, ted_nc, vq = [], [], [], [], [], []
+    nc_pulses = mode.get("ted_nc", mode["ted"])
     qref = 0.0 + 0.0j
     qpath = 0.0 + 0.0j
     f = mode["fdd"]
@@ -548,7 +555,7 @@ def detector_errors(taps, trellis, comps, mode, line, u, symbols):
         vq.append((np.conj(qref) * y).imag / 65536.0)
         qref = qref + (y - qref) / 8.0
         # noncoherent ted with the start-state reference along the true path
-        dy_nc = sum(rot(dl[p], a[p]) for p in mode["ted"])
+        dy_nc = sum(rot(dl[p], a[p]) for p in nc_pulses)
         ted_nc.append((np.conj(qpath) * dy_nc).real / 32768.0)
         r = sum(rot(ontime[p, ia], a[p]) for p in mode["detect"]) / 16.0
         qpath = qpath + (r - qpath) / 8.0
@@ -671,13 +678,15 @@ def build_mode(name, outdir, log):
                  "acquisition and tracking gains at bandwidths bt_*_acq and bt_*_trk "
                  "(phase2/phint2 second order, zeta 0.707); threshold_* register values for a "
                  "window of lock_window symbols, threshold_freq and threshold_phase signed "
-                 "with 0x80000000 waiving the condition; *_nc keys for the noncoherent build, whose "
+                 "with 0x80000000 waiving the condition; reseed_jump in input samples (16 fraction "
+                 "bits); *_nc keys for the noncoherent build, whose "
                  "frequency loop runs on vq in states 1 and 2 at the tracking gain, which gives it "
                  "bandwidth bt_freq_nc_vq" % AMPLITUDE)
     lines.append("amplitude %d" % AMPLITUDE)
     lines.append("tap_scale %.6f" % scale)
     lines.append("detect_mask 0x%x" % mask(mode["detect"]))
     lines.append("ted_mask 0x%x" % mask(mode["ted"]))
+    lines.append("ted_mask_nc 0x%x" % mask(mode.get("ted_nc", mode["ted"])))
     lines.append("ped_mask 0x%x" % mask(mode["ped"]))
     lines.append("fdd_pulse %d" % mode["fdd"])
     lines.append("monitor_pulse %d" % mode["monitor"])
@@ -690,6 +699,10 @@ def build_mode(name, outdir, log):
     lines.append("lock_window %d" % coherent["window"])
     lines.append("lock_window_nc %d" % noncoherent["window"])
     lines.append("reseed_jump 0x%x" % RESEED_JUMP)
+    for sps in SPS_LIST:
+        jump = noncoherent.get("jump")
+        lines.append("reseed_jump_nc_sps%d 0x%x" % (
+            sps, RESEED_JUMP if jump is None else round(jump * sps * 65536)))
     coherent.setdefault("phase2", coherent["phase"])
     for loop_name in ("timing", "freq", "phase", "phase2"):
         acq, trk = coherent[loop_name]

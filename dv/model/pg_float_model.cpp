@@ -157,7 +157,7 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
   c.coherent = coherent;
   c.sps = sps;
   c.detect_mask = static_cast<unsigned>(loop.number("detect_mask"));
-  c.ted_mask = static_cast<unsigned>(loop.number("ted_mask"));
+  c.ted_mask = static_cast<unsigned>(loop.number(!coherent && loop.has("ted_mask_nc") ? "ted_mask_nc" : "ted_mask"));
   c.ped_mask = static_cast<unsigned>(loop.number("ped_mask"));
   c.fdd_pulse = static_cast<int>(loop.number("fdd_pulse"));
   c.monitor_pulse = static_cast<int>(loop.number("monitor_pulse"));
@@ -185,7 +185,8 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
   c.timing_threshold = loop.number("threshold_timing" + build);
   c.phase_threshold = as_signed(loop.number("threshold_phase" + build));
   c.false_threshold = loop.number("threshold_false" + build);
-  c.reseed_jump = loop.number("reseed_jump") / 65536.0;
+  const std::string jump = "reseed_jump_nc" + suffix;
+  c.reseed_jump = loop.number(!coherent && loop.has(jump) ? jump : "reseed_jump") / 65536.0;
   return c;
 }
 

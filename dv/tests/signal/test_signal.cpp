@@ -455,6 +455,59 @@ void test_pull_in() {
   });
 }
 
+void test_lock_point_2rc_nc() {
+  // the noncoherent 2rc ted has a second stable zero near -0.37 symbol, which the monitor must
+  // find and re-seed away from; the carrier is exact and the frequency loop off, so only timing acts
+  run("lock_point_2rc_nc", [&] {
+    const Mode mode = modes()[1];
+    FloatProfile p = load_float_profile(profile_path(mode.name));
+    LoopSettings loop(loop_path(mode.name));
+    FloatConfig c = float_config(loop, 4, false, false);
+    c.freq_gain = {0.0, 0.0};
+
+    const int needed = 19;
+    const uint64_t symbols = 6000;
+    const uint64_t last = 2000;
+    int reached = 0;
+    uint64_t reseeds = 0;
+    std::string misses;
+    for (uint64_t seed = 4301; seed <= 4320; ++seed) {
+      Xoshiro256 draw(seed);
+      CpmSettings s = mode.signal;
+      s.noise = true;
+      s.es_n0_db = 20.0;
+      s.timing_offset = draw.uniform() - 0.5;
+      s.phase_offset = 2.0 * 3.14159265358979 * draw.uniform();
+      s.seed = seed;
+      CpmModulator source(s);
+      FloatModel model(p, c);
+      feed(model, source, 4 * symbols);
+
+      double residual = s.timing_offset - model.traces().back().tau / 4.0;
+      residual -= std::round(residual);
+      RunResult r = count_errors(model, source, symbols - last, mode.bits_per_symbol, 2 + static_cast<int>(model.slips()));
+      double ber = r.compared ? static_cast<double>(r.errors) / static_cast<double>(r.compared) : 1.0;
+      reseeds += model.false_locks();
+      bool ok = std::fabs(residual) < 0.1 && r.compared > 0 && ber < 1e-2;
+      std::printf("  seed %llu: timing %+.3f, end %+.3f, BER %.2e over the last %llu symbols, %llu re-seeds, state %d\n",
+                  static_cast<unsigned long long>(seed), s.timing_offset, residual, ber,
+                  static_cast<unsigned long long>(last), static_cast<unsigned long long>(model.false_locks()),
+                  model.lock_state());
+      if (ok)
+        ++reached;
+      else
+        misses += " " + std::to_string(seed);
+    }
+    char detail[240];
+    std::snprintf(detail, sizeof detail,
+                  "%d of 20 seeds end within 0.1 symbol of the true lock point with BER below 1e-2 over the last "
+                  "%llu symbols (need %d), %llu re-seeds (need at least 1), Es/N0 20 dB",
+                  reached, static_cast<unsigned long long>(last), needed, static_cast<unsigned long long>(reseeds));
+    check(reached >= needed && reseeds > 0, "lock_point_2rc_nc",
+          std::string(detail) + (misses.empty() ? "" : ", missed:" + misses));
+  });
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -468,6 +521,7 @@ int main(int argc, char** argv) {
   test_vq_slope();
   test_acquisition();
   test_pull_in();
+  test_lock_point_2rc_nc();
   std::printf("%d known issues failed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;
