@@ -616,7 +616,8 @@ GMSK       coherent      256   1.4e-2,     5e-3,       3e-2,       89,600      6
 GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 5e-4  none        12,800      waived       8,405
 2RC        coherent      512   1.4e-2,     5e-3,       3e-2,       76,800      614,400      712,502
                                1e-3        2e-4        1e-2
-2RC        noncoherent   512   5e-3, 1e-3  5e-3, 1e-4  none        waived      waived       26,153
+2RC        noncoherent   768   2.5e-3,     5e-3, 1e-4  none        waived      waived       6,658
+                               1e-3
 3RC        coherent      4096  1.4e-2,     5e-3,       4e-2,       waived      waived       12,039,066
                                1e-3        5e-4        1e-2
 3RC        noncoherent   4096  5e-3, 1e-3  5e-3, 1e-4  none        waived      waived       470,448
@@ -625,9 +626,11 @@ GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 5e-4  none        12,800      w
 In the noncoherent build the tracking frequency bandwidth is that of the FDD
 in state 3. The same gain gives the ``e_vq`` loop of states 1 and 2 a
 bandwidth of 4.9e-3 for GMSK and 1.1e-3 for 2RC and 3RC. The false-lock
-threshold is 150,000 for 3RC, whose monitor uses pulse 1, and
-``0xFFFFFFFF`` otherwise. 3RC uses ``1e-2`` for its second-order phase
-acquisition gains and ``4e-2`` for the first-order one. The GMSK thresholds are about a quarter of the
+threshold is 150,000 for 3RC, whose monitor uses pulse 1, 23,040 for
+noncoherent 2RC and ``0xFFFFFFFF`` otherwise. The re-seed jump is one input
+sample (``0x10000``), except in noncoherent 2RC, where it is half a symbol.
+3RC uses ``1e-2`` for its second-order phase acquisition gains and ``4e-2``
+for the first-order one. The GMSK thresholds are about a quarter of the
 locked mean of ``c_ref`` and four tenths of that of ``c_phase`` (1,280 and
 6,040 per symbol closed loop at 10 dB), while a slipping carrier gives about
 -400 and -360. The 2RC thresholds lie between the locked values (411 and
@@ -639,14 +642,60 @@ because the locked window sums have a heavy lower tail (0.1 % of the windows
 in tracking fall below 144 per symbol) and every false loss sends the
 channel back to state 0. From an offset of the symbol rate none of 20 runs
 reported lock within 20,000 symbols, even with a threshold of zero. The timing
-thresholds allow a mean timing error of 0.1 symbol.
+thresholds allow a mean timing error of 0.1 symbol, except in noncoherent 2RC
+(0.0125 symbol).
+
+Timing false lock in noncoherent 2RC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The noncoherent TED of 2RC on pulse 0 alone has a second stable zero where
+the channel samples about 0.37 symbol late. The decisions there have a bit
+error rate near 0.35, yet ``c_ref`` is higher than at the true zero, and the
+monitor TED on the same pulse is zero there as well, so no lock condition can
+detect it. A channel whose timing starts between about 0.15 and 0.48 symbol
+late settles on it. At Es/N0 20 dB, 56 of 200 runs did so, and 1 of them
+left it within 6,000 symbols. The coherent TED has no such zero.
+
+The noncoherent build therefore runs its TED on pulses 0 to 2 (loop file key
+``ted_mask_nc``), while the monitor stays on pulse 0. Both are zero at the
+true lock point, but the false zero of the three-pulse TED lies about 0.02
+symbol from that of the monitor, where the monitor is steep, and the monitor
+sum averages about 30 per symbol there. The false-lock threshold is 30 per
+symbol. The pull-in range of the true zero reaches from about 0.52 symbol
+early to 0.15 symbol late. The re-seed jump delays the timing by half a
+symbol, the largest jump allowed, which moves a channel from the false zero
+to about 0.13 symbol early. From the true zero it lands half a symbol early,
+just inside the far end of the same range, so a false alarm costs a pull-in
+and a loss event but not the lock point. The loop file gives the jump for
+each number of samples per symbol (``reseed_jump_nc_sps4`` and so on).
+
+During a pull-in both detectors see the same timing error, and the monitor
+sum is about four times the TED sum (the ratio of their slopes). The timing
+threshold of 0.0125 symbol, 8.7 per symbol, is a quarter of the false-lock
+threshold, so a window that is timing good during a pull-in cannot also show
+false lock, and the window after a jump does not re-seed again. The same
+threshold judges tracking, where the TED sum exceeds it in about one window
+in a hundred at Es/N0 12 dB. At 12 dB the monitor sum of a channel at the
+true zero has a standard deviation of about 17 per symbol over a window of
+768 symbols, and a correctly
+locked channel was re-seeded 55 times in 200 runs of 6,000 symbols (6 times
+at 20 dB). The timing acquisition bandwidth is 2.5e-3, which locked more
+runs at 12 dB than 5e-3.
+
+The check ``lock_point_2rc_nc`` runs seeds 4301 to 4320 at Es/N0 20 dB with
+the carrier exact and the frequency loop off, each with a timing offset
+uniform within half a symbol and a uniform carrier phase. At least 19 runs
+must end within 0.1 symbol of the true lock point with a bit error rate below
+1e-2 over the last 2,000 of 6,000 symbols, and at least one run must
+re-seed.
 
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The first three rows were measured by ``make unit-signal`` (checks
-``acquire_gmsk``, ``acquire_gmsk_nc`` and ``pull_in_gmsk``). The other rows
-are tuning runs in the double-precision model that no make target repeats.
+The first four rows were measured by ``make unit-signal`` (checks
+``acquire_gmsk``, ``acquire_gmsk_nc``, ``pull_in_gmsk`` and
+``lock_point_2rc_nc``). The other rows are tuning runs in the
+double-precision model that no make target repeats.
 
 =============================================  ==================  ===========
 run                                            result              seeds
@@ -658,12 +707,23 @@ GMSK noncoherent, target conditions            40 of 40, latest    4001 to
 GMSK pull-in check                             10 of 10 at 0.5,    4101 to
                                                none of 10 at 1.0   4110, 4201
                                                                    to 4210
+2RC noncoherent lock point check               19 of 20 (19        4301 to
+                                               needed), 5          4320
+                                               re-seeds
 GMSK coherent, target conditions               199 of 200          9200 to
                                                                    9399
 GMSK noncoherent, target conditions            975 of 1,000        9000 to
                                                                    9999
 2RC coherent, Es/N0 12 dB, otherwise as the    20 of 40            9040 to
 target                                                             9079
+2RC noncoherent, lock point check conditions,  200 of 200 (145 of  9300 to
+end within 0.1 symbol of the true lock point   200, TED on pulse   9499
+                                               0, no re-seed)
+the same at Es/N0 12 dB                        194 of 200 (151 of  9300 to
+                                               200)                9499
+2RC noncoherent, Es/N0 12 dB, otherwise as     none of 40, 2 of    9040 to
+the target                                     40 with BER below   9079
+                                               0.1
 3RC coherent, Es/N0 12 dB, no frequency loop,  20 of 20            9600 to
 ``B_tau T_s = 5e-3``, lock by symbol 30,000                        9619
 3RC coherent, Es/N0 12 dB, from a quarter of   1 of 20             9600 to
@@ -675,6 +735,18 @@ loss of lock while the frequency was still right (in the runs examined, on a
 window with a low ``c_ref``), 7 locked late and 1 never locked. 3RC does
 not acquire from a quarter of the symbol rate because its FDD word
 jitters by 0.096 cycles per symbol at the acquisition bandwidth.
+
+The 2RC coherent misses locked late (11) or not within 6,000 symbols (9).
+On seeds 9100 to 9219 the loop file's settings locked 59 of 120 runs. No
+window from 256 to 512 symbols, FDD tracking bandwidth from 2e-4 to 5e-4,
+phase acquisition bandwidth from 2e-2 to 4e-2, frequency threshold from 0 to
+250 per symbol or phase threshold from 600 to 1,800 per symbol locked more
+than 68 of them, so the settings were kept. Noncoherent 2RC does not acquire
+from a quarter of the symbol rate either. When it leaves state 3, its FDD
+still leaves a residual of 0.021 cycles per symbol (median of 40 runs), and
+only 11 of the 40 are below the 0.01 that ``e_vq`` can hold. Its bit error
+rate at the true lock point at 12 dB is about 3e-2, above the 1e-2 of the
+lock definition.
 
 Loss of lock
 ~~~~~~~~~~~~
