@@ -130,19 +130,24 @@ void test_step(Bench &bench, bool frequency) {
   bench.note(text);
   if (!lost || loss_job > step_job + int64_t(bound)) bench.error("loss of lock not reported within 2 W + 9 jobs");
 
+  // without a loss the run goes on, so the log shows whether the channel simply stayed locked
   const bool again = lost && watch.run_until(subject, kEventLock, uint32_t(loss_job + 1), 8000 * kSymbolCycles);
   const int64_t relock = again ? event_job(watch, subject, kEventLock, uint32_t(loss_job + 1)) : -1;
-  if (again) watch.run(3000 * kSymbolCycles);
+  watch.run(3000 * kSymbolCycles);
   const uint32_t losses = read(bench, subject, kRegLossCount);
   const unsigned state = lock_state(bench, subject);
   check_all(bench, 400000);
 
-  const DecisionErrors after = decision_errors(bench, subject, *source, size_t(std::max<int64_t>(relock, 0)));
-  std::snprintf(text, sizeof text, "locked again by job %" PRId64 ", LOSS_COUNT %u, BER %.2e (%u of %zu, lag %d)",
-                relock, losses, after.ber, after.errors, after.compared, after.lag);
+  const int64_t from = lost ? relock : step_job + bound;
+  const DecisionErrors after = decision_errors(bench, subject, *source, size_t(std::max<int64_t>(from, 0)));
+  std::snprintf(text, sizeof text,
+                "locked again by job %" PRId64 ", LOSS_COUNT %u, state %u at the end, BER from job %" PRId64
+                " %.2e (%u of %zu, lag %d)",
+                relock, losses, state, from, after.ber, after.errors, after.compared, after.lag);
   bench.note(text);
+  if (!lost) return;
+  if (losses == 0) bench.error("loss event seen but LOSS_COUNT is zero");
   if (!again) bench.error("channel 0 did not lock again within 8000 symbols");
-  if (losses == 0) bench.error("LOSS_COUNT is zero");
   if (state != 2) bench.error("channel 0 not in tracking at the end");
   if (again && (after.compared < 2000 || after.ber >= kLockBer)) bench.error("BER after the new lock not below 1e-2");
 }
