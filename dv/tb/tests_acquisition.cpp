@@ -152,8 +152,8 @@ void test_step(Bench &bench, bool frequency) {
   if (again && (after.compared < 2000 || after.ber >= kLockBer)) bench.error("BER after the new lock not below 1e-2");
 }
 
-// Offsets of half and the whole symbol rate. At 0.5, inside the FDD pull-in range, every run reaches
-// lock by the lock definition; at 1.0, outside it, no run reports lock within 20,000 symbols.
+// at half the symbol rate, inside the FDD pull-in range, every run reaches lock by the lock definition,
+// and at the whole symbol rate no run reports lock within 20,000 symbols
 void test_pull_in(Bench &bench) {
   const Setup s = setup(bench);
   constexpr unsigned kRuns = 4;
@@ -194,8 +194,8 @@ void test_pull_in(Bench &bench) {
   }
 }
 
-// One of four simulations of the acquisition target: ten seeded runs of 6,000 symbols and two
-// neighbours, twelve channels at 10 Msym/s. A run passes by the lock definition of the specification.
+// one of four simulations of the acquisition target, with ten seeded runs of 6,000 symbols and two
+// neighbours, all at 10 Msym/s
 void target_part(Bench &bench, unsigned part) {
   const Setup s = setup(bench);
   const std::string build = coherent_build ? "coherent" : "noncoherent";

@@ -89,8 +89,8 @@ struct ChannelEvent {
   unsigned state;
 };
 
-// Takes lock, loss and false-lock events through the interrupt. The job recorded is JOB_COUNT when the
-// event is serviced, which is one to three jobs after the job that raised it.
+// takes lock, loss and false-lock events through the interrupt and records JOB_COUNT as each is
+// serviced, one to three jobs after the job that raised it
 class EventWatch {
  public:
   EventWatch(Bench &bench, uint32_t causes) : bench_(bench), causes_(causes) {
@@ -176,8 +176,8 @@ struct DecisionErrors {
   double ber = 1.0;
 };
 
-// Decisions from symbol first on against the transmitted symbols, at the best alignment within two
-// symbols plus the channel's timing slips, because the symbol count moves by one with every slip.
+// decisions from symbol first on against the transmitted symbols, at the best alignment within two
+// symbols plus the channel's timing slips, because every slip moves the symbol count by one
 inline DecisionErrors decision_errors(Bench &bench, unsigned channel, const CarrierSource &source, size_t first) {
   const std::vector<uint8_t> received = bench.decisions(channel);
   const std::vector<int> &sent = source.symbols();

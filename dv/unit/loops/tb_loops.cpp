@@ -25,7 +25,6 @@ constexpr int kChannels = 16;
 constexpr int kPulses = 4;
 constexpr int kCfgBits = 438;
 constexpr int kErrorsBits = 7 * 24;
-constexpr int kOldErrorsBits = 4 * 24;
 int print_limit = 20;
 
 // directed scenarios judged on the model alone, for use while the RTL lags the specification
@@ -175,39 +174,6 @@ void pack_mf(uint32_t *w, const MfOut &m) {
 
 uint64_t pack_job(unsigned channel, uint32_t index) {
   return (uint64_t(channel) << 38) | (uint64_t(index) << 6) | uint64_t(index < 63 ? index : 63);
-}
-
-// the harness reports the width of errors_t once it carries the lock statistics
-template <typename T>
-auto harness_errors_bits(T *top, int) -> decltype(unsigned(top->errors_bits)) {
-  return top->errors_bits;
-}
-
-template <typename T>
-unsigned harness_errors_bits(T *, long) {
-  return 0;
-}
-
-template <typename T>
-auto drive_weights(T *top, uint32_t packed, int) -> decltype(top->profile_coherence_weight = packed, true) {
-  top->profile_coherence_weight = packed;
-  return true;
-}
-
-template <typename T>
-bool drive_weights(T *, uint32_t, long) {
-  return false;
-}
-
-template <typename T>
-auto drive_context_start(T *top, uint32_t mask, int) -> decltype(top->regs_context_start = mask, true) {
-  top->regs_context_start = mask;
-  return true;
-}
-
-template <typename T>
-bool drive_context_start(T *, uint32_t, long) {
-  return false;
 }
 
 // stimulus shape of a channel: filter outputs are base plus uniform noise
@@ -495,10 +461,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vtb_loops> top_;
   unsigned mf_latency_, vit_latency_;
-  unsigned errors_bits_ = 0;
   std::array<unsigned, 4> weight_{8, 20, 8, 8};
-  uint32_t context_start_ = 0;
-  bool weights_driven_ = false;
   uint64_t cycle_ = 0;
   int failures_ = 0;
   int checks_ = 0;
@@ -571,10 +534,8 @@ class Bench {
   void clear_inputs() {
     uint32_t packed = 0;
     for (unsigned p = 0; p < 4; p++) packed |= (weight_[p] & 31) << (5 * p);
-    weights_driven_ = drive_weights(top_.get(), packed, 0);
-    const bool context_port = drive_context_start(top_.get(), context_start_, 0);
-    if (context_start_ && !context_port) fail("no regs_context_start port", 0, 0, "");
-    context_start_ = 0;
+    top_->profile_coherence_weight = packed;
+    top_->regs_context_start = 0;
     top_->cfg_write = 0;
     top_->regs_commit_applied = 0;
     top_->mf_bmu_valid = 0;
@@ -601,12 +562,7 @@ class Bench {
     top_->rst_n = 1;
     tick();
     check(top_->cfg_bits == kCfgBits, "configuration width", 0, 0);
-    errors_bits_ = harness_errors_bits(top_.get(), 0);
-    char buf[120];
-    std::snprintf(buf, sizeof buf, "errors_bits %u, expected %d (the lock statistics are not checked otherwise)",
-                  errors_bits_, kErrorsBits);
-    if (!model_only) check(errors_bits_ == kErrorsBits, "errors layout", 0, 0, buf);
-    if (!model_only) check(weights_driven_, "profile_coherence_weight port present", 0, 0);
+    check(top_->errors_bits == kErrorsBits, "errors width", 0, 0);
   }
 
   void write_cfg(unsigned c, const Cfg &cfg) {
@@ -676,7 +632,7 @@ class Bench {
       h.next_index = 0;
       h.last_fresh = MfOut{};
       h.commit_pending = false;
-      if (!drive_context_start(top_.get(), 1u << c, 0) && !model_only) fail("no regs_context_start port", c, 0, "");
+      top_->regs_context_start = 1u << c;
       h.resume_cycle = cycle_ + 3;
       return;
     }
@@ -761,11 +717,7 @@ class Bench {
     mf_events_[cycle_ + mf_latency_] = PendingStrobe{c, n, fresh, prev, angle, start_ref};
   }
 
-  // the four errors lead errors_t; an old harness without the statistics is still read for them
-  int64_t errors_field(const uint32_t *w, int k) const {
-    const int width = errors_bits_ == unsigned(kErrorsBits) ? kErrorsBits : kOldErrorsBits;
-    return sext(get_bits(w, width - 24 * (k + 1), 24), 24);
-  }
+  static int64_t errors_field(const uint32_t *w, int k) { return sext(get_bits(w, kErrorsBits - 24 * (k + 1), 24), 24); }
 
   Apply read_apply() {
     const uint32_t *w = top_->loop_front_apply.data();
@@ -801,12 +753,11 @@ class Bench {
         }
         if (x.errors_valid && !model_only) {
           const uint32_t *w = top_->det_loop_errors.data();
-          const bool statistics = errors_bits_ == unsigned(kErrorsBits);
-          int64_t got[7] = {0, 0, 0, 0, 0, 0, 0};
-          for (int k = 0; k < (statistics ? 7 : 4); k++) got[k] = errors_field(w, k);
+          int64_t got[7];
+          for (int k = 0; k < 7; k++) got[k] = errors_field(w, k);
           const int64_t exp[7] = {x.ted, x.ped, x.fdd, x.mon, x.c_ref, x.c_phase, x.vq};
           const char *names[7] = {"e_ted", "e_ped", "e_fdd", "e_mon", "c_ref", "c_phase", "e_vq"};
-          for (int k = 0; k < (statistics ? 7 : 4); k++) {
+          for (int k = 0; k < 7; k++) {
             char buf[120];
             std::snprintf(buf, sizeof buf, "got %lld expected %lld", (long long)got[k], (long long)exp[k]);
             check(got[k] == exp[k], names[k], c, x.index, buf);
