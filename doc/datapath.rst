@@ -762,7 +762,10 @@ second-order phase loop without a loss, and a step of 0.003 was reported in
 between the two phases that the GMSK trellis cannot tell apart (19 of 20 runs
 at 90, 15 of 20 at 80 and 100, 4 and 5 of 20 at 70 and 110, at most 2 of 20
 from 50 to 130, none at 30, 40 or from 140 to 180). Other phase steps are taken up by the phase loop within a window,
-so no phase step is reported in every run.
+so no phase step is reported in every run. These phase-step figures are of
+the coherent build. The noncoherent build has no carrier phase to lose. Its
+per-state references take up a phase step within about eight symbols, so a
+phase step is never reported as a loss there and its decisions stay right.
 
 Noncoherent build
 -----------------
