@@ -682,7 +682,9 @@ locked channel was re-seeded 55 times in 200 runs of 6,000 symbols (6 times
 at 20 dB). The timing acquisition bandwidth is 2.5e-3, which locked more
 runs at 12 dB than 5e-3.
 
-The check ``lock_point_2rc_nc`` runs seeds 4301 to 4320 at Es/N0 20 dB with
+The noncoherent 2RC settings were chosen on seeds 9000 to 9059 and 9120 to
+9299 and confirmed on seeds 9300 to 9499. The check ``lock_point_2rc_nc``
+runs seeds 4301 to 4320 at Es/N0 20 dB with
 the carrier exact and the frequency loop off, each with a timing offset
 uniform within half a symbol and a uniform carrier phase. At least 19 runs
 must end within 0.1 symbol of the true lock point with a bit error rate below
@@ -737,11 +739,13 @@ not acquire from a quarter of the symbol rate because its FDD word
 jitters by 0.096 cycles per symbol at the acquisition bandwidth.
 
 The 2RC coherent misses locked late (11) or not within 6,000 symbols (9).
-On seeds 9100 to 9219 the loop file's settings locked 59 of 120 runs. No
-window from 256 to 512 symbols, FDD tracking bandwidth from 2e-4 to 5e-4,
-phase acquisition bandwidth from 2e-2 to 4e-2, frequency threshold from 0 to
-250 per symbol or phase threshold from 600 to 1,800 per symbol locked more
-than 68 of them, so the settings were kept. Noncoherent 2RC does not acquire
+On seeds 9120 to 9239 the loop file's settings locked 59 of 120 runs. Windows
+from 256 to 512 symbols, FDD tracking bandwidths from 2e-4 to 5e-4, phase
+acquisition bandwidths from 2e-2 to 4e-2, frequency thresholds from 0 to 250
+per symbol and phase thresholds from 600 to 1,800 per symbol locked at most
+73 of them (window 256, frequency threshold 75). That setting locked 99 of
+200 on seeds 9700 to 9899, against 104 for the loop file's settings, so the
+settings were kept. Noncoherent 2RC does not acquire
 from a quarter of the symbol rate either. When it leaves state 3, its FDD
 still leaves a residual of 0.021 cycles per symbol (median of 40 runs), and
 only 11 of the 40 are below the 0.01 that ``e_vq`` can hold. Its bit error
