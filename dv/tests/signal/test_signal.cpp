@@ -456,8 +456,7 @@ void test_pull_in() {
 }
 
 void test_lock_point_2rc_nc() {
-  // the noncoherent 2rc ted has a second stable zero near -0.37 symbol, which the monitor must
-  // find and re-seed away from; the carrier is exact and the frequency loop off, so only timing acts
+  // the carrier is exact and the frequency loop off, so only the timing loop and the monitor act
   run("lock_point_2rc_nc", [&] {
     const Mode mode = modes()[1];
     FloatProfile p = load_float_profile(profile_path(mode.name));
