@@ -35,7 +35,7 @@ pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symr
   const std::string s = sps_key(sps);
   const uint32_t bm_shift = pick("bm_shift", "bm_shift_nc");
   config.reg[pg::REG_CTRL] = 1 | (profile << 1) | (loop.number("detect_mask") << 4) |
-                             (loop.number("ted_mask") << 8) | (loop.number("ped_mask") << 12) |
+                             (pick("ted_mask", "ted_mask_nc") << 8) | (loop.number("ped_mask") << 12) |
                              (loop.number("fdd_pulse") << 16) | (loop.number("monitor_pulse") << 18) | (1u << 20) |
                              (bm_shift << 24);
   config.reg[pg::REG_SYMRATE] = symrate;
@@ -53,7 +53,10 @@ pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symr
   config.reg[pg::REG_TIMING_THRESHOLD] = pick("threshold_timing", "threshold_timing_nc");
   config.reg[pg::REG_PHASE_THRESHOLD] = pick("threshold_phase", "threshold_phase_nc");
   config.reg[pg::REG_FALSE_THRESHOLD] = pick("threshold_false", "threshold_false_nc");
-  if (loop.has("reseed_jump")) config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump");
+  if (!coherent_build && loop.has("reseed_jump_nc_" + s))
+    config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump_nc_" + s);
+  else if (loop.has("reseed_jump"))
+    config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump");
   return config;
 }
 
