@@ -58,12 +58,15 @@ int64_t event_job(const EventWatch &watch, unsigned channel, uint32_t bits, uint
 }
 
 // one channel fed noise only never reaches tracking, and re-seeds no more often than every W + 9 jobs
+// even with a false-lock threshold of zero, which re-seeds at every timing-good window
 void test_noise_only(Bench &bench) {
   const Setup s = setup(bench);
   const unsigned noisy = 3;
   start_neighbours(bench, s.config, {0, 1, 2}, 700);
   EventWatch watch(bench, kEventLock | kEventLoss | kEventFalseLock);
-  start_channel(bench, noisy, s.config, std::make_shared<NoiseSource>(701, 12000));
+  pg::Config eager = s.config;
+  eager.reg[pg::REG_FALSE_THRESHOLD] = 0;
+  start_channel(bench, noisy, eager, std::make_shared<NoiseSource>(701, 12000));
 
   bool tracking = false;
   uint32_t jobs = 0;
@@ -83,17 +86,23 @@ void test_noise_only(Bench &bench) {
   if (tracking) bench.error("noise channel seen in tracking");
   if (locks != 0 || watch.count(noisy, kEventLock) != 0) bench.error("noise channel reported lock");
   if (reseeds > jobs / (s.window + 9) + 1) bench.error("more re-seeds than one every W + 9 jobs");
+  if (reseeds == 0) bench.error("no re-seed on noise with a false-lock threshold of zero");
 
   // serviced job counts lag the re-seeding job by one to three jobs
-  int64_t previous = -1;
+  int64_t previous = -1, closest = -1;
   for (const ChannelEvent &event : watch.events()) {
     if (event.channel != noisy || !(event.bits & kEventFalseLock)) continue;
-    if (previous >= 0 && int64_t(event.job) - previous < int64_t(s.window) + 9 - 2) {
+    const int64_t spacing = int64_t(event.job) - previous;
+    if (previous >= 0 && (closest < 0 || spacing < closest)) closest = spacing;
+    if (previous >= 0 && spacing < int64_t(s.window) + 9 - 2) {
       std::snprintf(text, sizeof text, "re-seeds by jobs %" PRId64 " and %u, closer than W + 9", previous, event.job);
       bench.error(text);
     }
     previous = event.job;
   }
+  std::snprintf(text, sizeof text, "closest re-seeds %" PRId64 " jobs apart as serviced, W + 9 is %u", closest,
+                s.window + 9);
+  bench.note(text);
 }
 
 // a phase or frequency step in tracking is reported as a loss within 2 W + 9 jobs, and the channel
