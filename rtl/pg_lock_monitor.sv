@@ -255,7 +255,7 @@ module pg_lock_monitor
     end
   end
 
-  // timing and monitor magnitudes and window end
+  // magnitudes and window end
   chan_cfg_t magnitude_cfg;
   assign magnitude_cfg = regs_active_cfg[channel_s3];
 
