@@ -63,7 +63,7 @@ module tb_apb_regs
     input  logic [             4:0]       view_tap,
     input  logic [             3:0]       view_state,
     input  logic [             1:0]       view_branch,
-    output logic [            10:0]       view_header,
+    output logic [            15:0]       view_header,
     output logic [            15:0]       view_tap_value,
     output logic [            23:0]       view_branch_value
 );

@@ -75,7 +75,7 @@ const uint32_t kConfigMask[kConfigWords] = {
     0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x0000FFFFu, 0xFFFFFFFFu,
     0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u};
 const uint32_t kConfigReset[kConfigWords] = {0, 0, 0x4000u, 0, 0, 0, 0, 0, 0, 0,
-                                             0, 0, 64,      0, 0, 0, 0xFFFFFFFFu, 0, 0};
+                                             0, 0, 64, 0x7FFFFFFFu, 0, 0x7FFFFFFFu, 0xFFFFFFFFu, 0, 0};
 
 struct ChannelModel {
   uint32_t shadow[kConfigWords];
@@ -576,8 +576,8 @@ void test_profiles(Bench& b) {
   uint32_t words[kProfiles][128] = {};
   for (int p = 0; p < kProfiles; ++p) {
     const uint32_t base = PG_PROFILE_ADDR(p);
-    words[p][0] = b.next_random() & 0x00000F7Fu;
-    b.write(base, words[p][0] | 0xFFFFF080u);
+    words[p][0] = b.next_random() & 0x0001FF7Fu;
+    b.write(base, words[p][0] | 0xFFFE0080u);
     for (int w = 1; w <= 40; ++w) {
       words[p][w] = b.next_random();
       b.write(base + 4u * w, words[p][w]);
@@ -596,7 +596,7 @@ void test_profiles(Bench& b) {
     b.top().view_profile_index = p;
     b.top().eval();
     const uint32_t h = words[p][0];
-    const uint32_t header = ((h >> 8) & 0xFu) << 7 | ((h >> 2) & 0x1Fu) << 2 | (h & 3u);
+    const uint32_t header = ((h >> 12) & 0x1Fu) << 11 | ((h >> 8) & 0xFu) << 7 | ((h >> 2) & 0x1Fu) << 2 | (h & 3u);
     expect_eq(b.top().view_header, header, "struct header");
     for (int pulse = 0; pulse < 4; ++pulse) {
       for (int t = 0; t < 20; ++t) {
