@@ -105,17 +105,21 @@ void test_noise_only(Bench &bench) {
   bench.note(text);
 }
 
-// a phase or frequency step in tracking is reported as a loss within 2 W + 9 jobs, and the channel
-// acquires again with right decisions
+// a frequency step in tracking, and a phase step in the coherent build, is reported as a loss within
+// 2 W + 9 jobs and the channel locks again with right decisions, while the noncoherent build takes up
+// a phase step without a loss
 void test_step(Bench &bench, bool frequency) {
   const Setup s = setup(bench);
   const unsigned subject = 0;
+  const bool expect_loss = frequency || coherent_build;
   start_neighbours(bench, s.config, {1, 2, 3}, 720);
   auto source = carrier(4301, 10.0, 0.25);
   EventWatch watch(bench, kEventLock | kEventLoss);
   start_channel(bench, subject, s.config, source);
 
   char text[200];
+  bench.note(expect_loss ? "checks that the step is reported as a loss within 2 W + 9 jobs and the channel locks again"
+                         : "checks that the noncoherent build takes up the phase step without a loss");
   if (!watch.run_until(subject, kEventLock, 0, 8000 * kSymbolCycles)) {
     bench.error("channel 0 did not lock within 8000 symbols before the step");
     check_all(bench, 400000);
@@ -137,9 +141,7 @@ void test_step(Bench &bench, bool frequency) {
   std::snprintf(text, sizeof text, "%s step at job %" PRId64 ", loss reported by job %" PRId64 " (limit %" PRId64 ")",
                 frequency ? "frequency" : "phase", step_job, loss_job, step_job + bound);
   bench.note(text);
-  if (!lost || loss_job > step_job + int64_t(bound)) bench.error("loss of lock not reported within 2 W + 9 jobs");
 
-  // without a loss the run goes on, so the log shows whether the channel simply stayed locked
   const bool again = lost && watch.run_until(subject, kEventLock, uint32_t(loss_job + 1), 8000 * kSymbolCycles);
   const int64_t relock = again ? event_job(watch, subject, kEventLock, uint32_t(loss_job + 1)) : -1;
   watch.run(3000 * kSymbolCycles);
@@ -147,17 +149,22 @@ void test_step(Bench &bench, bool frequency) {
   const unsigned state = lock_state(bench, subject);
   check_all(bench, 400000);
 
-  const int64_t from = lost ? relock : step_job + bound;
+  const int64_t from = expect_loss ? relock : step_job;
   const DecisionErrors after = decision_errors(bench, subject, *source, size_t(std::max<int64_t>(from, 0)));
   std::snprintf(text, sizeof text,
                 "locked again by job %" PRId64 ", LOSS_COUNT %u, state %u at the end, BER from job %" PRId64
                 " %.2e (%u of %zu, lag %d)",
                 relock, losses, state, from, after.ber, after.errors, after.compared, after.lag);
   bench.note(text);
-  if (!lost) return;
-  if (losses == 0) bench.error("loss event seen but LOSS_COUNT is zero");
-  if (!again) bench.error("channel 0 did not lock again within 8000 symbols");
   if (state != 2) bench.error("channel 0 not in tracking at the end");
+  if (!expect_loss) {
+    if (lost || losses != 0) bench.error("phase step reported as a loss in the noncoherent build");
+    if (after.compared < 2000 || after.ber >= kLockBer) bench.error("BER after the phase step not below 1e-2");
+    return;
+  }
+  if (!lost || loss_job > step_job + int64_t(bound)) bench.error("loss of lock not reported within 2 W + 9 jobs");
+  if (lost && losses == 0) bench.error("loss event seen but LOSS_COUNT is zero");
+  if (lost && !again) bench.error("channel 0 did not lock again within 8000 symbols");
   if (again && (after.compared < 2000 || after.ber >= kLockBer)) bench.error("BER after the new lock not below 1e-2");
 }
 
