@@ -295,7 +295,10 @@ commit while a probe runs               a commit with ``PROBE.enable`` set
                                         restarts the probe with the new
                                         configuration and clears its sum; a
                                         commit without it lets the probe run
-                                        on
+                                        on with its own select and length,
+                                        unless the commit starts a new
+                                        context, which ends the probe as a
+                                        soft reset does
 soft reset while a probe runs           the probe ends without a probe-done
                                         event and its sum reads zero
 probe with ``PROBE.length`` zero        completes at the commit with a sum of

@@ -61,7 +61,8 @@ signal group                   contract
                                correlations ``r`` in the same order
 ``vit_det_*``                  one strobe per job with the depth-one branch
 ``vit_egress_*``               one strobe per decision (jobs ``n >= 36``)
-``det_loop_*``                 one strobe per job with the four errors;
+``det_loop_*``                 one strobe per job with the four errors,
+                               the two lock statistics and ``e_vq``;
                                ``errors_valid`` is low for ``n < 6``
 ``loop_sched_done_*``          one strobe per job when its last context
                                write has completed
