@@ -307,15 +307,68 @@ along the best path:
 ``Q`` is updated after ``e_mon`` is formed, which is the forgetting factor
 ``a = 0.875``. Jobs ``n < 6`` leave ``Q`` unchanged.
 
+Lock statistics
+~~~~~~~~~~~~~~~
+
+Two further values of job ``n >= 6`` judge lock. Unlike the errors, whose
+window sums are also small on noise or on a slipping phase, each has a
+positive mean only while the receiver is locked and a mean of zero or below
+otherwise.
+
+The reference coherence ``c_ref`` correlates the monitor pulse's on-time
+output along the best path with the monitor reference ``Q`` before its
+update. It is positive while the residual carrier frequency is small enough
+that ``Q`` follows the signal, the timing is near its lock point and the
+decisions are right. It is used in both builds.
+
+.. code-block:: text
+
+   vi    = rnd(Qi*yi + Qq*yq, 16)
+   vq    = rnd(Qi*yq - Qq*yi, 16)
+   c_ref = sat(vi - ((K * |vq|) >>> 3), 24)
+   e_vq  = sat(vq, 24)
+
+``vq`` always fits in 24 bits, so the saturation only sets the width of
+``e_vq``, which the noncoherent build passes to the frequency loop. Because ``Q``
+before its update lags the signal by ``1 / (1 - a) = 8`` symbols on average,
+``e_vq`` has a mean of about ``|Q| |y| sin(2 pi df / (1 - a))`` for a small
+residual ``df`` in cycles per symbol, positive for a positive residual as for
+``e_fdd``. It is steep near zero and free of the FDD's pattern noise, but it
+is decision directed and turns over near 0.01 cycles per symbol, so it can
+only hold a frequency that the FDD has already found.
+
+The phase coherence ``c_phase`` compares the in-phase and quadrature parts
+of the decision-directed correlation on the PED pulses. It is positive while
+the carrier phase is within 45 degrees of the decided path. In the
+noncoherent build it is zero.
+
+.. code-block:: text
+
+   ci      = sum over p in PED mask of proj(ontime_p, A_p)
+   cq      = sum over p in PED mask of proj(ontime_p, (A_p + 4) mod 16)
+   c_phase = sat(|ci| - ((K * |cq|) >>> 3), 24)
+
+``ci`` and ``cq`` are exact 21-bit sums. Jobs ``n < 6`` form neither value.
+
+``K`` is the coherence weight of the profile (header bits 16:12, unsigned
+with 3 fraction bits). The best path of a trellis whose branches from one
+state are ``2 pi h`` apart re-aligns with the received phase every symbol,
+so on noise its phase error is spread over only ``+-pi h`` and the plain
+difference of magnitudes is biased positive. Weighting the quadrature part
+by about ``cot(pi h / 2)`` removes that bias. The generator writes ``K = 8``
+(1.0) for ``h = 1/2`` and ``K = 16`` (2.0) for ``h = 1/4``. The latter is
+below ``cot(pi/8) = 2.414`` because the phase jitter of a locked loop at
+Es/N0 10 to 12 dB already makes both statistics negative at a weight of 2.5.
+
 Lock monitor
 ------------
 
 Each channel has a lock state: frequency acquisition (0), frequency
 refinement (3), timing and phase acquisition (1) and tracking (2). It starts
-in frequency acquisition. The
-monitor keeps four window sums ``Sf, St, Sp, Sm`` (40 bits, saturating), a
-window count and a hold-off count. When a context starts or any commit
-takes effect, the hold-off is 9 and the sums and count are zero.
+in frequency acquisition. The monitor keeps four window sums ``Sr, St, Sc,
+Sm`` of ``c_ref``, ``e_ted``, ``c_phase`` and ``e_mon`` (40 bits,
+saturating), a window count and a hold-off count. When a context starts or
+any commit takes effect, the hold-off is 9 and the sums and count are zero.
 
 For job ``n`` the monitor reads the lock state ``L`` before the update; the
 loop filters of job ``n`` use ``L``. Then:
@@ -323,37 +376,69 @@ loop filters of job ``n`` use ``L``. Then:
 1. If the probe is running, nothing below happens.
 2. If the hold-off is non-zero it is decremented and the errors are ignored.
    This applies to every job, including jobs ``n < 6``.
-3. Otherwise, for jobs ``n >= 6``, the errors are added to the sums and the
-   count is incremented.
-   When the count reaches the window length ``W`` the window is judged, and
-   the sums and count are cleared.
+3. Otherwise, for jobs ``n >= 6``, the four values are added to the sums
+   and the count is incremented. When the count reaches the window length
+   ``W`` the window is judged, and the sums and count are cleared.
 
-A window is judged with the magnitudes of the sums against the channel's
-thresholds. False lock means ``|Sm| >= false_threshold`` and
-``|St| < timing_threshold``. Phase good means ``|Sp| < phase_threshold`` in
-the coherent build and is always true in the noncoherent build.
+A window is judged with four conditions. The thresholds are the channel's
+32-bit registers. ``freq_threshold`` and ``phase_threshold`` are signed and
+are sign-extended to 40 bits, ``timing_threshold`` and ``false_threshold``
+are unsigned and are zero-extended, and every comparison is made on 40-bit
+signed values. A signed threshold of ``0x80000000`` makes its condition true
+for any sum of ``-2^31`` or more. It is used in modes whose coherence
+statistics do not separate lock from slipping, where the lock decision then
+rests on the timing and false-lock conditions.
 
-=========  ===========================================  ====================
-state      judgement                                    result
-=========  ===========================================  ====================
-0          ``|Sf| < freq_threshold``                    state 3
-3          ``|Sf| < freq_threshold``                    state 1
-1          false lock                                   re-seed, state 1
-1          ``|St| < timing_threshold`` and phase good   state 2, lock event
-2          false lock                                   re-seed, loss event,
-                                                        state 1
-2          ``|St| >= timing_threshold`` or not phase    loss event, state 1
-           good
-=========  ===========================================  ====================
+================  ===========================================================
+condition         rule
+================  ===========================================================
+frequency good    ``Sr >= freq_threshold``
+phase good        ``Sc >= phase_threshold`` in the coherent build, always
+                  true in the noncoherent build
+timing good       ``|St| < timing_threshold``
+false lock        ``|Sm| >= false_threshold`` and timing good
+================  ===========================================================
 
-Frequency refinement runs the frequency loop at its tracking gain, so the
-estimate that is held from state 1 onward in the coherent build carries far
-less self-noise than the acquisition estimate. A re-seed adds the re-seed jump to the timing output of job ``n``, counts a
-false lock and sets the hold-off to 8. The jump is applied by the front end
-of job ``n + 3``, and the first symbol it moves is ``n + 3``, whose TED error
-is formed by job ``n + 9``. The hold-off therefore covers jobs ``n + 1`` to
-``n + 8`` and the next window starts with job ``n + 9``. The window length
-must be at least 16, which exceeds this delay.
+The first row of the following table that matches the state and the
+conditions decides the result. A window that shows false lock re-seeds the
+timing in states 3, 1 and 2. State 0 never re-seeds, because its window runs
+the FDD at the acquisition gain and its TED sums carry little information.
+
+=========  ========================================  =========================
+state      condition                                 result
+=========  ========================================  =========================
+0          any                                       state 3
+3          false lock                                re-seed, state 3
+3          frequency good                            state 1
+1          false lock                                re-seed, state 1
+1          not frequency good                        state 0
+1          timing good and phase good                state 2, lock event
+1          not phase good                            state 3
+2          false lock                                re-seed, loss event,
+                                                     state 1
+2          not frequency good                        loss event, state 0
+2          not timing good or not phase good         loss event, state 1
+=========  ========================================  =========================
+
+Any other combination leaves the state unchanged. A channel in state 1
+whose phase loop has not pulled in returns to state 3, so the FDD refines
+the estimate again before it is held. State 0 therefore lasts
+exactly one window, and state 3 lasts until a window is frequency good. No
+window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
+decisions and hence on the carrier phase, which no loop tracks in that state.
+A re-seed adds the
+re-seed jump to the timing output of job ``n``, counts a false lock and sets
+the hold-off to 9. The jump is applied by the front end of job ``n + 3``.
+The early output of symbol ``n + 3`` still reads the filter-line sample
+``4n + 11`` from before the jump, so the first symbol that the jump moves
+entirely is ``n + 4``, whose errors are formed by job ``n + 10``. The
+hold-off therefore covers jobs ``n + 1`` to ``n + 9`` and the next window
+starts with job ``n + 10``. The window length must be at least 16, which
+exceeds this delay. Re-seeds happen at most once every ``W + 9`` jobs.
+
+Because every transition happens at the end of a window, a loss of lock that
+lasts from job ``n`` onward is reported by the end of the second window that
+starts after ``n``, at most ``2 W + 9`` jobs later.
 
 S-curve probe
 ~~~~~~~~~~~~~
@@ -373,7 +458,17 @@ Gains are pairs of a 16-bit unsigned mantissa ``G`` and a shift ``s``. An
 update is ``gain(e) = sat(rnd(e * G, s), 32)``. The timing and phase loops
 use their acquisition gains in lock states 0, 3 and 1 and their tracking
 gains in state 2. The frequency loop uses its acquisition gain in state 0 and
-its tracking gain in every other state. Each channel keeps
+its tracking gain in every other state. Its error ``e_freq`` depends on the
+lock state and the build:
+
+=========  ==================  ==================
+state      coherent build      noncoherent build
+=========  ==================  ==================
+0, 3       ``e_fdd``           ``e_fdd``
+1, 2       no update           ``e_vq``
+=========  ==================  ==================
+
+Each channel keeps
 the frequency word ``nu`` (initial value ``freq_init``), the phase ``theta``
 (initial 0) and the phase integrator ``I`` (initial 0). Job ``n``
 computes its loop outputs as follows. A job without errors (``n < 6``) makes
@@ -382,20 +477,299 @@ no update and outputs ``delta = 0``.
 .. code-block:: text
 
    delta(n) = clamp(gain_timing(e_ted), -65536, 65536) + (reseed ? jump : 0)
-   nu(n)    = nu(n-1) + gain_freq(e_fdd)                       mod 2^32
-   first order:   theta(n) = theta(n-1) + gain_phase(e_ped)    mod 2^32
+   nu(n)    = nu(n-1) + gain_freq(e_freq)                      mod 2^32
    second order:  I(n)     = sat(I(n-1) + gain_phase_int(e_ped), 32)
-                  theta(n) = theta(n-1) + gain_phase(e_ped) + I(n)  mod 2^32
+   first order:   I(n)     = I(n-1)
+   both:          theta(n) = theta(n-1) + gain_phase(e_ped) + I(n)  mod 2^32
 
-The frequency loop updates only in lock states 0 and 3 in the coherent build
-(the FDD estimate is held once frequency lock is declared) and in every state
-in the noncoherent build. The phase loop updates only in states 1 and 2, and
-only in the coherent build. A loop selected by a running probe makes no
-update, and a frozen timing loop outputs ``delta = 0``.
+In the coherent build the FDD estimate is held once frequency lock is
+declared. In the noncoherent build the same tracking gain that refines the
+FDD estimate in state 3 holds the frequency on ``e_vq`` in states 1 and 2.
+``e_vq`` has a slope ``k_vq`` about ten times that of the FDD for GMSK, so
+the loop is correspondingly wider there (the loop files give ``k_vq`` and the
+resulting bandwidth). The phase loop updates only in states 3, 1 and 2,
+and only in the coherent build, so its integrator absorbs the residual that
+the FDD leaves before the estimate is held. Every job whose lock state ``L``
+is 0 clears the integrator (``I(n) = 0``) and holds ``theta``, so that a
+channel falling back to frequency acquisition does not carry a stale
+frequency residual into the next pull-in. The phase loop is second order in
+states 3 and 1. In state 2 it is second order when ``phase_second_order``
+is set, and otherwise first order, which holds the integrator but still adds
+it every job, so the residual that it absorbed during acquisition stays
+removed. A loop selected by a running probe makes no update, and a frozen
+timing loop outputs ``delta = 0``. A probe of the FDD also freezes the phase
+loop, because the phase loop would otherwise absorb the frequency offset
+that the probe measures.
 
 The outputs ``(delta(n), nu(n), theta(n))`` are applied by the front end of
 job ``n + 3``. For jobs ``n < 3`` the front end uses ``delta = 0``,
 ``nu = freq_init`` and ``theta = 0``.
+
+Acquisition
+-----------
+
+A channel acquires by walking through its lock states. In frequency
+acquisition (state 0) the FDD runs at its acquisition gain for one window,
+with the timing loop at its acquisition gain and the phase loop off. In
+frequency refinement (state 3) the FDD continues at its tracking gain while
+the second-order phase loop pulls in at its acquisition gain, so the phase
+integrator takes up the residual that the FDD leaves. The first window with
+a good reference coherence moves the channel to state 1, where the coherent
+build holds the FDD word, and a window that is also timing good and phase
+good declares tracking and raises the lock event. The noncoherent build
+walks the same states without a phase loop. Its FDD refines the estimate at
+the tracking gain in state 3, and from state 1 on the frequency loop runs on
+``e_vq``, which holds the residual near zero.
+
+This sequence replaces one in which frequency lock was declared on the window
+sum of the FDD error and the phase loop started only once the word was held.
+In the double-precision model the FDD word at ``B_nu T_s = 5e-3`` jitters by
+0.037 cycles per symbol rms at Es/N0 10 dB and by 0.035 without noise, so the
+FDD's own pattern noise dominates. At ``5e-4`` it jitters by 0.011. The
+second-order phase loop at ``B T_s = 0.04`` pulled in from a residual of 0.01
+cycles per symbol in 8 of 8 runs, from 0.02 in 4 of 8, from 0.03 in 1 of 8 and
+from larger residuals in none. The held word was often outside that range,
+and because the window sums of the PED and TED errors average out while the
+phase slips, the old monitor declared tracking at a BER near 0.3 in 11 of its
+16 misses in 40 runs. Running the phase loop while the FDD refines removes
+the first cause, and judging lock on ``c_ref`` and ``c_phase`` removes the
+second.
+
+The noncoherent build cannot rely on the FDD once the channel has found the
+frequency. Its word still jitters by about 0.005 cycles per symbol rms at
+``B_nu T_s = 1e-4``, while the references with ``a = 0.875`` keep ``c_ref``
+positive only below a residual of about 0.009, so with the FDD in every state
+only 27 of 100 tuning runs locked. ``e_vq`` holds the residual within about
+0.001 in tracking. It cannot take over in state 3, because it turns over
+near 0.01 cycles per symbol and is slightly negative from 0.05 to 0.3, so a
+channel that entered state 3 with a large residual would drift and never
+leave it (64 of 100 tuning runs locked that way).
+
+From a carrier offset of a quarter of the symbol rate the FDD word reaches
+its noise floor about 160 symbols after the context starts, so the window
+must be at least 160 symbols long for state 0 to converge. The loop files use
+256 symbols or more.
+
+Pull-in range
+~~~~~~~~~~~~~
+
+The FDD S-curve at 4 samples per symbol was measured open loop without noise
+over 3,000 GMSK symbols. It is positive from 0 to 1.25 times the symbol rate
+with no false zero, peaks at 0.25 and falls below 0.1 % of its peak at 1.0.
+The pull-in range is therefore set by the time the FDD needs on the flank of
+its S-curve. A GMSK channel at Es/N0 10 dB acquires within 4,000 symbols from
+offsets up to 0.55 times the symbol rate, more slowly up to about 0.8, and
+never from 1.0 or beyond.
+
+==========================  ===============  ==============================
+offset, symbol rate         S-curve / k_p,   locked within 4,000 symbols
+                            cycles per
+                            symbol
+==========================  ===============  ==============================
+0.10                        0.099            20 of 20
+0.25                        0.147            19 of 20
+0.40                        0.098            20 of 20
+0.50                        0.055            20 of 20
+0.55                        0.037            20 of 20
+0.60                        0.024            18 of 20
+0.65                        0.015            6 of 20
+0.70                        0.008            0 of 20
+0.80                        0.002            0 of 20, 18 of 20 within 20,000
+1.00                        0.0001           0 of 20 within 20,000
+1.25                        0.0000           0 of 20 within 20,000
+==========================  ===============  ==============================
+
+Lock definition and target
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run reaches lock when its first lock event comes by job 4,000 and the
+channel is still in tracking at the end of the run of 6,000 symbols. Its
+decisions are right when the bit error rate from the lock event to the end of
+the run is below 1e-2, counted against the transmitted symbols at the best
+alignment within 2 symbols plus the number of timing slips. The acquisition
+target is met when at least 38 of 40 seeded GMSK runs at Es/N0 10 dB reach
+lock with right decisions, with a carrier offset of a quarter of the symbol
+rate, ``B_nu T_s = 5e-3``, 4 samples per symbol and the loop file's settings.
+Each seed sets the sign of the offset, a timing offset uniform within half a
+symbol and a uniform carrier phase.
+
+The settings were tuned in the double-precision model on seeds 9000 to 9999
+only. The target is measured on seeds 4001 to 4040, and the pull-in check on
+seeds 4101 to 4110 at 0.5 times the symbol rate (each run must reach lock)
+and 4201 to 4210 at 1.0 (no run may report lock within 20,000 symbols).
+
+Loop settings
+~~~~~~~~~~~~~
+
+The generated loop files hold these settings. Bandwidths are ``B T_s`` for
+acquisition and tracking. Thresholds are register values for the window
+``W``, in the units of the sums above, and the double-precision model forms
+the same statistics in the same units, so they apply to both models
+unchanged. A waived threshold is ``0x80000000``.
+
+=========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
+mode       build         W     timing      frequency   phase       frequency   phase        timing
+                                                                   threshold   threshold    threshold
+=========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
+GMSK       coherent      256   1.4e-2,     5e-3,       3e-2,       89,600      640,000      258,206
+                               1e-3        5e-4        1e-2
+GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 5e-4  none        12,800      waived       8,405
+2RC        coherent      512   1.4e-2,     5e-3,       3e-2,       76,800      614,400      712,502
+                               1e-3        2e-4        1e-2
+2RC        noncoherent   768   2.5e-3,     5e-3, 1e-4  none        waived      waived       6,658
+                               1e-3
+3RC        coherent      4096  1.4e-2,     5e-3,       4e-2,       waived      waived       12,039,066
+                               1e-3        5e-4        1e-2
+3RC        noncoherent   4096  5e-3, 1e-3  5e-3, 1e-4  none        waived      waived       470,448
+=========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
+
+In the noncoherent build the tracking frequency bandwidth is that of the FDD
+in state 3. The same gain gives the ``e_vq`` loop of states 1 and 2 a
+bandwidth of 4.9e-3 for GMSK and 1.1e-3 for 2RC and 3RC. The false-lock
+threshold is 150,000 for 3RC, whose monitor uses pulse 1, 23,040 for
+noncoherent 2RC and ``0xFFFFFFFF`` otherwise. The re-seed jump is one input
+sample (``0x10000``), except in noncoherent 2RC, where it is half a symbol.
+3RC uses ``1e-2`` for its second-order phase acquisition gains and ``4e-2``
+for the first-order one. The GMSK thresholds are about a quarter of the
+locked mean of ``c_ref`` and four tenths of that of ``c_phase`` (1,280 and
+6,040 per symbol closed loop at 10 dB), while a slipping carrier gives about
+-400 and -360. The 2RC thresholds lie between the locked values (411 and
+2,807 per symbol at 12 dB) and those of a slipping carrier (-69 and 383). The
+3RC statistics do not separate lock, so 3RC waives both conditions and
+relies on the timing and false-lock conditions. The noncoherent GMSK
+frequency threshold is 50 per symbol against a locked mean of about 1,250,
+because the locked window sums have a heavy lower tail (0.1 % of the windows
+in tracking fall below 144 per symbol) and every false loss sends the
+channel back to state 0. From an offset of the symbol rate none of 20 runs
+reported lock within 20,000 symbols, even with a threshold of zero. The timing
+thresholds allow a mean timing error of 0.1 symbol, except in noncoherent 2RC
+(0.0125 symbol).
+
+Timing false lock in noncoherent 2RC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The noncoherent TED of 2RC on pulse 0 alone has a second stable zero where
+the channel samples about 0.37 symbol late. The decisions there have a bit
+error rate near 0.35, yet ``c_ref`` is higher than at the true zero, and the
+monitor TED on the same pulse is zero there as well, so no lock condition can
+detect it. A channel whose timing starts between about 0.15 and 0.48 symbol
+late settles on it. At Es/N0 20 dB, 56 of 200 runs did so, and 1 of them
+left it within 6,000 symbols. The coherent TED has no such zero.
+
+The noncoherent build therefore runs its TED on pulses 0 to 2 (loop file key
+``ted_mask_nc``), while the monitor stays on pulse 0. Both are zero at the
+true lock point, but the false zero of the three-pulse TED lies about 0.02
+symbol from that of the monitor, where the monitor is steep, and the monitor
+sum averages about 30 per symbol there. The false-lock threshold is 30 per
+symbol. The pull-in range of the true zero reaches from about 0.52 symbol
+early to 0.15 symbol late. The re-seed jump delays the timing by half a
+symbol, the largest jump allowed, which moves a channel from the false zero
+to about 0.13 symbol early. From the true zero it lands half a symbol early,
+just inside the far end of the same range, so a false alarm costs a pull-in
+and a loss event but not the lock point. The loop file gives the jump for
+each number of samples per symbol (``reseed_jump_nc_sps4`` and so on).
+
+During a pull-in both detectors see the same timing error, and the monitor
+sum is about four times the TED sum (the ratio of their slopes). The timing
+threshold of 0.0125 symbol, 8.7 per symbol, is a quarter of the false-lock
+threshold, so a window that is timing good during a pull-in cannot also show
+false lock, and the window after a jump does not re-seed again. The same
+threshold judges tracking, where the TED sum exceeds it in about one window
+in a hundred at Es/N0 12 dB. At 12 dB the monitor sum of a channel at the
+true zero has a standard deviation of about 17 per symbol over a window of
+768 symbols, and a correctly
+locked channel was re-seeded 55 times in 200 runs of 6,000 symbols (6 times
+at 20 dB). The timing acquisition bandwidth is 2.5e-3, which locked more
+runs at 12 dB than 5e-3.
+
+The noncoherent 2RC settings were chosen on seeds 9000 to 9059 and 9120 to
+9299 and confirmed on seeds 9300 to 9499. The check ``lock_point_2rc_nc``
+runs seeds 4301 to 4320 at Es/N0 20 dB with
+the carrier exact and the frequency loop off, each with a timing offset
+uniform within half a symbol and a uniform carrier phase. At least 19 runs
+must end within 0.1 symbol of the true lock point with a bit error rate below
+1e-2 over the last 2,000 of 6,000 symbols, and at least one run must
+re-seed.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The first four rows were measured by ``make unit-signal`` (checks
+``acquire_gmsk``, ``acquire_gmsk_nc``, ``pull_in_gmsk`` and
+``lock_point_2rc_nc``). The other rows are tuning runs in the
+double-precision model that no make target repeats.
+
+=============================================  ==================  ===========
+run                                            result              seeds
+=============================================  ==================  ===========
+GMSK coherent, target conditions               39 of 40 (38        4001 to
+                                               needed), 4033 late  4040
+GMSK noncoherent, target conditions            40 of 40, latest    4001 to
+                                               at job 3,080        4040
+GMSK pull-in check                             10 of 10 at 0.5,    4101 to
+                                               none of 10 at 1.0   4110, 4201
+                                                                   to 4210
+2RC noncoherent lock point check               19 of 20 (19        4301 to
+                                               needed), 5          4320
+                                               re-seeds
+GMSK coherent, target conditions               199 of 200          9200 to
+                                                                   9399
+GMSK noncoherent, target conditions            975 of 1,000        9000 to
+                                                                   9999
+2RC coherent, Es/N0 12 dB, otherwise as the    20 of 40            9040 to
+target                                                             9079
+2RC noncoherent, lock point check conditions,  200 of 200 (145 of  9300 to
+end within 0.1 symbol of the true lock point   200, TED on pulse   9499
+                                               0, no re-seed)
+the same at Es/N0 12 dB                        194 of 200 (151 of  9300 to
+                                               200)                9499
+2RC noncoherent, Es/N0 12 dB, otherwise as     none of 40, 2 of    9040 to
+the target                                     40 with BER below   9079
+                                               0.1
+3RC coherent, Es/N0 12 dB, no frequency loop,  20 of 20            9600 to
+``B_tau T_s = 5e-3``, lock by symbol 30,000                        9619
+3RC coherent, Es/N0 12 dB, from a quarter of   1 of 20             9600 to
+the symbol rate, lock by symbol 30,000                             9619
+=============================================  ==================  ===========
+
+Of the 25 noncoherent tuning misses, 17 locked in time and then reported one
+loss of lock while the frequency was still right (in the runs examined, on a
+window with a low ``c_ref``), 7 locked late and 1 never locked. 3RC does
+not acquire from a quarter of the symbol rate because its FDD word
+jitters by 0.096 cycles per symbol at the acquisition bandwidth.
+
+The 2RC coherent misses locked late (11) or not within 6,000 symbols (9).
+On seeds 9120 to 9239 the loop file's settings locked 59 of 120 runs. Windows
+from 256 to 512 symbols, FDD tracking bandwidths from 2e-4 to 5e-4, phase
+acquisition bandwidths from 2e-2 to 4e-2, frequency thresholds from 0 to 250
+per symbol and phase thresholds from 600 to 1,800 per symbol locked at most
+73 of them (window 256, frequency threshold 75). That setting locked 99 of
+200 on seeds 9700 to 9899, against 104 for the loop file's settings, so the
+settings were kept. Noncoherent 2RC does not acquire
+from a quarter of the symbol rate either. When it leaves state 3, its FDD
+still leaves a residual of 0.021 cycles per symbol (median of 40 runs), and
+only 11 of the 40 are below the 0.01 that ``e_vq`` can hold. Its bit error
+rate at the true lock point at 12 dB is about 3e-2, above the 1e-2 of the
+lock definition.
+
+Loss of lock
+~~~~~~~~~~~~
+
+A loss that persists is reported within ``2 W + 9`` jobs. In GMSK tracking
+at Es/N0 10 dB a frequency step of 0.004 to 1.0 cycles per symbol was
+reported within that bound in every run (20 runs at each of 0.004, 0.005,
+0.01, 0.02, 0.05, 0.15, 0.25, 0.3, 0.4, 0.45, 0.75 and 1.0), except
+at 0.5, where a binary signal with ``h = 1/2`` shifted by half the symbol
+rate resembles itself (8 of 20). Steps of 0.002 or less are taken up by the
+second-order phase loop without a loss, and a step of 0.003 was reported in
+8 of 20 runs. A phase step is reported only near 90 degrees, the point
+between the two phases that the GMSK trellis cannot tell apart (19 of 20 runs
+at 90, 15 of 20 at 80 and 100, 4 and 5 of 20 at 70 and 110, at most 2 of 20
+from 50 to 130, none at 30, 40 or from 140 to 180). Other phase steps are taken up by the phase loop within a window,
+so no phase step is reported in every run. These phase-step figures are of
+the coherent build. The noncoherent build has no carrier phase to lose. Its
+per-state references take up a phase step within about eight symbols, so a
+phase step is never reported as a loss there and its decisions stay right.
 
 Noncoherent build
 -----------------
@@ -423,8 +797,9 @@ TED uses the start-state reference of the depth-one branch:
 
    e_ted = sat(rnd(Qsi(D)*dyi + Qsq(D)*dyq, 15), 24)
 
-with ``dy`` summed over the TED mask as in the monitor TED. The FDD, the
-monitor TED and the loops are as in the coherent build.
+with ``dy`` summed over the TED mask as in the monitor TED. The FDD and the
+monitor TED are as in the coherent build. The frequency loop runs on
+``e_vq`` in states 1 and 2 (see Loop filters), and there is no phase loop.
 
 Decisions and egress
 --------------------

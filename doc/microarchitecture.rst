@@ -61,7 +61,8 @@ signal group                   contract
                                correlations ``r`` in the same order
 ``vit_det_*``                  one strobe per job with the depth-one branch
 ``vit_egress_*``               one strobe per decision (jobs ``n >= 36``)
-``det_loop_*``                 one strobe per job with the four errors;
+``det_loop_*``                 one strobe per job with the four errors,
+                               the two lock statistics and ``e_vq``;
                                ``errors_valid`` is low for ``n < 6``
 ``loop_sched_done_*``          one strobe per job when its last context
                                write has completed
@@ -76,9 +77,9 @@ path                                           coherent   noncoherent
 grant to filter-line samples (FIFO latency 4)  31         31
 filter line to filter outputs                  17         17
 filter outputs to depth-one branch             20         25
-depth-one branch to errors                     10         11
+depth-one branch to errors                     12         12
 errors to write-back                           8          8
-grant to write-back                            86         92
+grant to write-back                            88         93
 =============================================  =========  ============
 
 The grant-to-write-back latency stays well under the 160 cycles that the

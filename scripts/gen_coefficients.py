@@ -14,27 +14,64 @@ OVERSAMPLE = 64
 TAPS = 20
 AMPLITUDE = 8192.0
 SPS_LIST = (4, 6, 8)
-# eight windows fit in the 4,000-symbol acquisition budget
-LOCK_WINDOW = 496
 
 MODES = {
     "gmsk": dict(shape="gauss", length=4, bt=0.25, h=0.5, m=2,
                  detect=(0, 1), ted=(0, 1), ped=(0, 1), fdd=0, monitor=0),
     "2rc_h14": dict(shape="rc", length=2, h=0.25, m=4,
-                    detect=(0, 1, 2), ted=(0,), ped=(0,), fdd=0, monitor=0),
+                    detect=(0, 1, 2), ted=(0,), ted_nc=(0, 1, 2), ped=(0,), fdd=0, monitor=0),
     "3rc_h12": dict(shape="rc", length=3, h=0.5, m=4,
-                    detect=(0, 1, 2, 3), ted=(0, 1), ped=(0, 1), fdd=0, monitor=0),
+                    detect=(0, 1, 2, 3), ted=(0, 1), ped=(0, 1), fdd=0, monitor=1),
 }
 
 LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3))
 
-# normalized bandwidths B T_s, acquisition then tracking. The phase loop
-# oscillates above about 5e-2 because of its delay of about seven symbols.
-LOOP_ACQ_TRK = dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(4e-2, 1e-2))
+# Normalized bandwidths B T_s (acquisition, tracking), window length and lock
+# levels of each mode and build, tuned in the double-precision model on seeds
+# 9000 to 9999. The frequency acquisition bandwidth stays at 5e-3 everywhere.
+# freq_level and phase_level are the least mean c_ref and c_phase per symbol,
+# None waives the condition. timing_limit is the largest mean timing error in
+# symbols, false_level the least mean |e_mon| per symbol of a false lock.
+# phase2, where given, replaces phase for the second-order gains. jump, where
+# given, is the re-seed jump in symbols, otherwise it is one input sample.
+# The phase loop oscillates above about 5e-2 because of its delay of about
+# seven symbols. The noncoherent frequency tracking bandwidth is that of the
+# FDD in state 3. The same gain drives vq in states 1 and 2, where the ratio
+# of the slopes makes the loop about nine times wider for GMSK.
+TUNING = {
+    "gmsk": dict(
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(3e-2, 1e-2), window=256,
+                      freq_level=350, phase_level=2500, timing_limit=0.1, false_level=None),
+        noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 5e-4), window=256,
+                         freq_level=50, timing_limit=0.1, false_level=None)),
+    "2rc_h14": dict(
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=512,
+                      freq_level=150, phase_level=1200, timing_limit=0.1, false_level=None),
+        # The noncoherent TED has a second stable zero near -0.37 symbol. With pulses 0 to 2
+        # in the TED that zero sits where the monitor on pulse 0 is not zero, so the monitor
+        # sees it, and a half-symbol jump lands in the pull-in range of the true zero.
+        # The tight timing limit keeps the window after a jump, where the TED and the
+        # monitor agree, from re-seeding again.
+        noncoherent=dict(timing=(2.5e-3, 1e-3), freq=(5e-3, 1e-4), window=768,
+                         freq_level=None, timing_limit=0.0125, false_level=30, jump=0.5)),
+    # the false-lock monitor of 3RC needs pulse 1 and a long window
+    "3rc_h12": dict(
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(4e-2, 1e-2), phase2=(1e-2, 1e-2),
+                      window=4096,
+                      freq_level=None, phase_level=None, timing_limit=0.1, false_level=150000 / 4096),
+        noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 1e-4), window=4096,
+                         freq_level=None, timing_limit=0.1, false_level=150000 / 4096)),
+}
 
-# window limits: mean residual frequency in cycles per symbol, timing in
-# symbols, phase in radians
-LOCK_LIMITS = dict(freq=0.01, timing=0.1, phase=0.25)
+# Weight of the quadrature parts of c_ref and c_phase, 3 fraction bits. For
+# h = 1/4 it is 2.0 rather than cot(pi/8) = 2.41, because the phase jitter of
+# a locked loop at 10 to 12 dB already pushes the locked statistics negative
+# at 2.5.
+COHERENCE_WEIGHT = {"gmsk": 8, "2rc_h14": 16, "3rc_h12": 8}
+
+RESEED_JUMP = 0x10000
+WAIVED = 0x80000000
+NEVER = 0xFFFFFFFF
 
 
 # frequency pulse and phase response
@@ -397,9 +434,9 @@ def quantise_taps(comps):
     return taps, scale
 
 
-def profile_words(trellis, taps):
+def profile_words(trellis, taps, weight):
     words = []
-    header = trellis["bps"] | (trellis["states"] << 2) | (trellis["tilt"] << 8)
+    header = trellis["bps"] | (trellis["states"] << 2) | (trellis["tilt"] << 8) | (weight << 12)
     words.append((0x000, header))
     for p in range(4):
         for t in range(0, TAPS, 2):
@@ -495,7 +532,8 @@ def detector_errors(taps, trellis, comps, mode, line, u, symbols):
     mid = filter_outputs(taps, line, symbols, 2)
     tilt = trellis["tilt"]
     angles = [true_angles(comps[p], mode, u[:symbols]) for p in range(4)]
-    ted, ped, fdd, mon, ted_nc = [], [], [], [], []
+    ted, ped, fdd, mon, ted_nc, vq = [], [], [], [], [], []
+    nc_pulses = mode.get("ted_nc", mode["ted"])
     qref = 0.0 + 0.0j
     qpath = 0.0 + 0.0j
     f = mode["fdd"]
@@ -514,13 +552,14 @@ def detector_errors(taps, trellis, comps, mode, line, u, symbols):
         dy = rot(dl[mp], a[mp])
         y = rot(ontime[mp, ia], a[mp])
         mon.append((np.conj(qref) * dy).real / 65536.0)
+        vq.append((np.conj(qref) * y).imag / 65536.0)
         qref = qref + (y - qref) / 8.0
         # noncoherent ted with the start-state reference along the true path
-        dy_nc = sum(rot(dl[p], a[p]) for p in mode["ted"])
+        dy_nc = sum(rot(dl[p], a[p]) for p in nc_pulses)
         ted_nc.append((np.conj(qpath) * dy_nc).real / 32768.0)
         r = sum(rot(ontime[p, ia], a[p]) for p in mode["detect"]) / 16.0
         qpath = qpath + (r - qpath) / 8.0
-    return [np.array(x) for x in (ted, ped, fdd, mon, ted_nc)]
+    return [np.array(x) for x in (ted, ped, fdd, mon, ted_nc, vq)]
 
 
 def slopes(q, taps, trellis, comps, mode, rng):
@@ -547,7 +586,12 @@ def slopes(q, taps, trellis, comps, mode, rng):
     plus = mean_errors(freq=dnu)
     minus = mean_errors(freq=-dnu)
     fdd = (plus[2] - minus[2]) / (2 * dnu)
-    return ted_quarter, mon_quarter, nc_quarter, ped, fdd
+    # vq peaks near 0.01 cycles per symbol, so its slope needs a smaller step
+    dnu = 0.001
+    plus = mean_errors(freq=dnu)
+    minus = mean_errors(freq=-dnu)
+    vq = (plus[5] - minus[5]) / (2 * dnu)
+    return ted_quarter, mon_quarter, nc_quarter, ped, fdd, vq
 
 
 def gain_register(value):
@@ -607,12 +651,12 @@ def build_mode(name, outdir, log):
     trellis = build_trellis(comps, mode)
     check_trellis(trellis, mode["m"])
     taps, scale = quantise_taps(comps)
-    words = profile_words(trellis, taps)
+    words = profile_words(trellis, taps, COHERENCE_WEIGHT[name])
     errors, lam = noiseless_check(q, taps, trellis, mode, rng)
     if errors:
         raise RuntimeError("%s: %d errors on noiseless data" % (name, errors))
-    ted_q, mon_q, nc_q, ped, fdd = slopes(q, taps, trellis, comps, mode, rng)
-    if min(ted_q, mon_q, nc_q, ped, fdd) <= 0:
+    ted_q, mon_q, nc_q, ped, fdd, vq = slopes(q, taps, trellis, comps, mode, rng)
+    if min(ted_q, mon_q, nc_q, ped, fdd, vq) <= 0:
         raise RuntimeError("%s: detector slope is not positive" % name)
 
     log.write("%s: %d components, energy share of four kept %s\n" % (
@@ -629,15 +673,20 @@ def build_mode(name, outdir, log):
     lines.append("# generated by scripts/gen_coefficients.py, mode %s" % name)
     lines.append("# keys: mask and pulse fields as in CTRL; kp_* detector slopes at |r| = %d "
                  "in error units per input sample (ted, monitor, ted_nc of the noncoherent build), per radian (ped) and per "
-                 "cycle per symbol (fdd); gamma_* step sizes in loop units per error unit; "
+                 "cycle per symbol (fdd, vq); gamma_* step sizes in loop units per error unit; "
                  "gain_* register values (mantissa 15:0, shift 20:16); *_acq and *_trk the "
                  "acquisition and tracking gains at bandwidths bt_*_acq and bt_*_trk "
-                 "(phase2/phint2 second order, zeta 0.707); threshold_* for a "
-                 "window of lock_window symbols" % AMPLITUDE)
+                 "(phase2/phint2 second order, zeta 0.707); threshold_* register values for a "
+                 "window of lock_window symbols, threshold_freq and threshold_phase signed "
+                 "with 0x80000000 waiving the condition; reseed_jump in input samples (16 fraction "
+                 "bits); *_nc keys for the noncoherent build, whose "
+                 "frequency loop runs on vq in states 1 and 2 at the tracking gain, which gives it "
+                 "bandwidth bt_freq_nc_vq" % AMPLITUDE)
     lines.append("amplitude %d" % AMPLITUDE)
     lines.append("tap_scale %.6f" % scale)
     lines.append("detect_mask 0x%x" % mask(mode["detect"]))
     lines.append("ted_mask 0x%x" % mask(mode["ted"]))
+    lines.append("ted_mask_nc 0x%x" % mask(mode.get("ted_nc", mode["ted"])))
     lines.append("ped_mask 0x%x" % mask(mode["ped"]))
     lines.append("fdd_pulse %d" % mode["fdd"])
     lines.append("monitor_pulse %d" % mode["monitor"])
@@ -646,12 +695,27 @@ def build_mode(name, outdir, log):
     while nc_shift < 15 and (lam / 16.0) ** 2 / 2 ** (15 + nc_shift) > 2047:
         nc_shift += 1
     lines.append("bm_shift_nc %d" % nc_shift)
-    lines.append("lock_window %d" % LOCK_WINDOW)
-    for loop_name, (acq, trk) in LOOP_ACQ_TRK.items():
+    coherent, noncoherent = TUNING[name]["coherent"], TUNING[name]["noncoherent"]
+    lines.append("lock_window %d" % coherent["window"])
+    lines.append("lock_window_nc %d" % noncoherent["window"])
+    lines.append("reseed_jump 0x%x" % RESEED_JUMP)
+    for sps in SPS_LIST:
+        jump = noncoherent.get("jump")
+        lines.append("reseed_jump_nc_sps%d 0x%x" % (
+            sps, RESEED_JUMP if jump is None else round(jump * sps * 65536)))
+    coherent.setdefault("phase2", coherent["phase"])
+    for loop_name in ("timing", "freq", "phase", "phase2"):
+        acq, trk = coherent[loop_name]
         lines.append("bt_%s_acq %g" % (loop_name, acq))
         lines.append("bt_%s_trk %g" % (loop_name, trk))
+    for loop_name in ("timing", "freq"):
+        acq, trk = noncoherent[loop_name]
+        lines.append("bt_%s_nc_acq %g" % (loop_name, acq))
+        lines.append("bt_%s_nc_trk %g" % (loop_name, trk))
     lines.append("kp_ped %.6g" % ped)
     lines.append("kp_fdd %.6g" % fdd)
+    lines.append("kp_vq %.6g" % vq)
+    lines.append("bt_freq_nc_vq %.3g" % (noncoherent["freq"][1] * vq / fdd))
     for sps in SPS_LIST:
         lines.append("kp_ted_sps%d %.6g" % (sps, ted_q * 4.0 / sps))
         lines.append("kp_monitor_sps%d %.6g" % (sps, mon_q * 4.0 / sps))
@@ -680,29 +744,41 @@ def build_mode(name, outdir, log):
 
     for stage, index in (("acq", 0), ("trk", 1)):
         for sps in SPS_LIST:
-            bw = LOOP_ACQ_TRK["timing"][index]
+            bw = coherent["timing"][index]
             put_gain("timing_%s_sps%d" % (stage, sps), 4.0 * bw / (ted_q * 4.0 / sps) * 65536.0)
+            bw = noncoherent["timing"][index]
             put_gain("timing_nc_%s_sps%d" % (stage, sps), 4.0 * bw / (nc_q * 4.0 / sps) * 65536.0)
-            bw = LOOP_ACQ_TRK["freq"][index]
+            bw = coherent["freq"][index]
             put_gain("freq_%s_sps%d" % (stage, sps), 4.0 * bw / fdd * 2.0 ** 32 / sps)
-        bw = LOOP_ACQ_TRK["phase"][index]
+            bw = noncoherent["freq"][index]
+            put_gain("freq_nc_%s_sps%d" % (stage, sps), 4.0 * bw / fdd * 2.0 ** 32 / sps)
+        bw = coherent["phase"][index]
         put_gain("phase_%s" % stage, 4.0 * bw / ped * cycles)
-        k1, k2 = second_order(bw)
+        k1, k2 = second_order(coherent["phase2"][index])
         put_gain("phase2_%s" % stage, k1 / ped * cycles)
         put_gain("phint2_%s" % stage, k2 / ped * cycles)
 
-    window = LOCK_WINDOW
-    lines.append("threshold_freq %d" % int(fdd * LOCK_LIMITS["freq"] * window))
-    lines.append("threshold_timing %d" % int(ted_q * 4.0 * LOCK_LIMITS["timing"] * window))
-    lines.append("threshold_phase %d" % int(ped * LOCK_LIMITS["phase"] * window))
-    lines.append("threshold_false %d" % 0xFFFFFFFF)
+    def level(value, window):
+        if value is None:
+            return "0x%08x" % WAIVED
+        register = round(value * window)
+        return "%d" % register if register >= 0 else "0x%08x" % (register & 0xFFFFFFFF)
+
+    for suffix, tuning, kp_timing in (("", coherent, ted_q), ("_nc", noncoherent, nc_q)):
+        window = tuning["window"]
+        false_level = tuning["false_level"]
+        lines.append("threshold_freq%s %s" % (suffix, level(tuning["freq_level"], window)))
+        lines.append("threshold_timing%s %d" % (suffix, round(kp_timing * 4.0 * tuning["timing_limit"] * window)))
+        lines.append("threshold_phase%s %s" % (suffix, level(tuning.get("phase_level"), window)))
+        lines.append("threshold_false%s %d" % (
+            suffix, NEVER if false_level is None else round(false_level * window)))
 
     write_profile(os.path.join(outdir, "profile_%s.txt" % name), words, name)
     with open(os.path.join(outdir, "loop_%s.txt" % name), "w") as f:
         f.write("\n".join(lines) + "\n")
     log.write("  noiseless errors 0, peak metric %.0f, bm_shift %d\n" % (lam, bm_shift))
-    log.write("  kp ted %.4g per quarter symbol, ped %.4g, fdd %.4g, monitor %.4g, "
-              "noncoherent ted %.4g\n" % (ted_q, ped, fdd, mon_q, nc_q))
+    log.write("  kp ted %.4g per quarter symbol, ped %.4g, fdd %.4g, vq %.4g, monitor %.4g, "
+              "noncoherent ted %.4g\n" % (ted_q, ped, fdd, vq, mon_q, nc_q))
 
 
 def main():

@@ -59,6 +59,7 @@ FloatProfile load_float_profile(const std::string& path) {
   p.bits_per_symbol = static_cast<int>(words[0] & 3);
   p.states = static_cast<int>((words[0] >> 2) & 31);
   p.tilt_step = static_cast<int>((words[0] >> 8) & 15);
+  p.coherence_weight = static_cast<double>((words[0] >> 12) & 31) / 8.0;
   for (int pulse = 0; pulse < 4; ++pulse) {
     for (int t = 0; t < 20; ++t) {
       uint32_t w = words[1 + 10 * pulse + t / 2];
@@ -156,7 +157,7 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
   c.coherent = coherent;
   c.sps = sps;
   c.detect_mask = static_cast<unsigned>(loop.number("detect_mask"));
-  c.ted_mask = static_cast<unsigned>(loop.number("ted_mask"));
+  c.ted_mask = static_cast<unsigned>(loop.number(!coherent && loop.has("ted_mask_nc") ? "ted_mask_nc" : "ted_mask"));
   c.ped_mask = static_cast<unsigned>(loop.number("ped_mask"));
   c.fdd_pulse = static_cast<int>(loop.number("fdd_pulse"));
   c.monitor_pulse = static_cast<int>(loop.number("monitor_pulse"));
@@ -164,22 +165,28 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
 
   const std::string suffix = "_sps" + std::to_string(sps);
   const std::string timing = coherent ? "gamma_timing_" : "gamma_timing_nc_";
-  const std::string phase = second_order ? "gamma_phase2_" : "gamma_phase_";
+  const std::string freq = coherent ? "gamma_freq_" : "gamma_freq_nc_";
   const double word = 4294967296.0;
   const char* stages[] = {"acq", "trk"};
   for (int g = 0; g < 2; ++g) {
     const std::string stage = stages[g];
     c.timing_gain[g] = loop.number(timing + stage + suffix) / 65536.0;
-    c.freq_gain[g] = loop.number("gamma_freq_" + stage + suffix) / word;
-    c.phase_gain[g] = loop.number(phase + stage) / word;
-    c.phint_gain[g] = second_order ? loop.number("gamma_phint2_" + stage) / word : 0.0;
+    c.freq_gain[g] = loop.number(freq + stage + suffix) / word;
+    const bool integral = g == 0 || second_order;
+    c.phase_gain[g] = loop.number((integral ? "gamma_phase2_" : "gamma_phase_") + stage) / word;
+    c.phint_gain[g] = integral ? loop.number("gamma_phint2_" + stage) / word : 0.0;
   }
 
-  c.lock_window = static_cast<int>(loop.number("lock_window"));
-  c.freq_threshold = loop.number("threshold_freq");
-  c.timing_threshold = loop.number("threshold_timing");
-  c.phase_threshold = loop.number("threshold_phase");
-  c.false_threshold = loop.number("threshold_false");
+  // register values, the frequency and phase thresholds read as signed
+  const std::string build = coherent ? "" : "_nc";
+  auto as_signed = [](double value) { return value >= 2147483648.0 ? value - 4294967296.0 : value; };
+  c.lock_window = static_cast<int>(loop.number("lock_window" + build));
+  c.freq_threshold = as_signed(loop.number("threshold_freq" + build));
+  c.timing_threshold = loop.number("threshold_timing" + build);
+  c.phase_threshold = as_signed(loop.number("threshold_phase" + build));
+  c.false_threshold = loop.number("threshold_false" + build);
+  const std::string jump = "reseed_jump_nc" + suffix;
+  c.reseed_jump = loop.number(!coherent && loop.has(jump) ? jump : "reseed_jump") / 65536.0;
   return c;
 }
 
@@ -275,7 +282,8 @@ void FloatModel::run_job(double position, int64_t highest) {
   }
 
   bool errors_valid = false;
-  double e_ted = 0.0, e_ped = 0.0, e_fdd = 0.0, e_mon = 0.0;
+  double e_ted = 0.0, e_ped = 0.0, e_fdd = 0.0, e_mon = 0.0, v_q = 0.0;
+  double c_ref = 0.0, c_phase = 0.0;
 
   if (n >= 5) {
     const int64_t i = static_cast<int64_t>(n) - 5;
@@ -338,13 +346,17 @@ void FloatModel::run_job(double position, int64_t highest) {
 
     if (n >= 6) {
       errors_valid = true;
-      Complex slope{};
+      Complex slope{}, correlation{};
       for (int p = 0; p < 4; ++p) {
         Complex dl = previous_.late[p] - previous_.early[p];
         if (config_.ted_mask >> p & 1) slope += rotate(dl, angle[p]);
-        if (config_.coherent && (config_.ped_mask >> p & 1)) e_ped += rotate(previous_.ontime[p], angle[p]).imag();
+        if (config_.coherent && (config_.ped_mask >> p & 1)) correlation += rotate(previous_.ontime[p], angle[p]);
       }
       e_ted = config_.coherent ? slope.real() : (std::conj(depth_reference) * slope).real() / 32768.0;
+      e_ped = correlation.imag();
+      c_phase = std::clamp(std::fabs(correlation.real()) - profile_.coherence_weight * std::fabs(correlation.imag()),
+                           -8388608.0, 8388607.0);
+
       int f = config_.fdd_pulse;
       Complex x0 = previous_.mid;
       Complex d0 = fresh.early[f] - previous_.late[f];
@@ -352,10 +364,14 @@ void FloatModel::run_job(double position, int64_t highest) {
       Complex d1 = fresh.late[f] - fresh.early[f];
       e_fdd = (std::conj(x0) * d0 + std::conj(x1) * d1).imag() / 65536.0;
 
+      // monitor ted and reference coherence, both against the reference before its update
       int m = config_.monitor_pulse;
       Complex dy = rotate(previous_.late[m] - previous_.early[m], angle[m]);
       Complex y = rotate(previous_.ontime[m], angle[m]);
       e_mon = (std::conj(monitor_ref_) * dy).real() / 65536.0;
+      Complex v = std::conj(monitor_ref_) * y / 65536.0;
+      v_q = std::clamp(v.imag(), -8388608.0, 8388607.0);
+      c_ref = std::clamp(v.real() - profile_.coherence_weight * std::fabs(v.imag()), -8388608.0, 8388607.0);
       monitor_ref_ += (y - monitor_ref_) / 8.0;
     }
     previous_ = fresh;
@@ -367,32 +383,41 @@ void FloatModel::run_job(double position, int64_t highest) {
   if (holdoff_ > 0) {
     --holdoff_;
   } else if (errors_valid) {
-    sum_freq_ += e_fdd;
+    sum_reference_ += c_ref;
     sum_timing_ += e_ted;
-    sum_phase_ += e_ped;
+    sum_phase_ += c_phase;
     sum_monitor_ += e_mon;
     if (++count_ >= config_.lock_window) {
-      bool false_lock = std::fabs(sum_monitor_) >= config_.false_threshold &&
-                        std::fabs(sum_timing_) < config_.timing_threshold;
+      bool frequency_good = sum_reference_ >= config_.freq_threshold;
+      bool phase_good = !config_.coherent || sum_phase_ >= config_.phase_threshold;
       bool timing_good = std::fabs(sum_timing_) < config_.timing_threshold;
-      bool phase_good = !config_.coherent || std::fabs(sum_phase_) < config_.phase_threshold;
-      bool frequency_good = std::fabs(sum_freq_) < config_.freq_threshold;
+      bool false_lock = std::fabs(sum_monitor_) >= config_.false_threshold && timing_good;
       if (lock_ == 0) {
-        if (frequency_good) lock_ = 3;
+        lock_ = 3;
       } else if (lock_ == 3) {
-        if (frequency_good) lock_ = 1;
+        if (false_lock)
+          reseed = true;
+        else if (frequency_good)
+          lock_ = 1;
       } else if (lock_ == 1) {
         if (false_lock) {
           reseed = true;
+        } else if (!frequency_good) {
+          lock_ = 0;
         } else if (timing_good && phase_good) {
           lock_ = 2;
           ++lock_events_;
+        } else if (!phase_good) {
+          lock_ = 3;
         }
       } else {
         if (false_lock) {
           reseed = true;
           ++loss_events_;
           lock_ = 1;
+        } else if (!frequency_good) {
+          ++loss_events_;
+          lock_ = 0;
         } else if (!timing_good || !phase_good) {
           ++loss_events_;
           lock_ = 1;
@@ -400,10 +425,11 @@ void FloatModel::run_job(double position, int64_t highest) {
       }
       if (reseed) {
         ++false_locks_;
-        holdoff_ = 8;
+        holdoff_ = 9;
       }
+      window_sums_.push_back({n, state, sum_reference_, sum_timing_, sum_phase_, sum_monitor_});
       count_ = 0;
-      sum_freq_ = sum_timing_ = sum_phase_ = sum_monitor_ = 0.0;
+      sum_reference_ = sum_timing_ = sum_phase_ = sum_monitor_ = 0.0;
     }
   }
 
@@ -414,24 +440,25 @@ void FloatModel::run_job(double position, int64_t highest) {
     int g = state == 2 ? 1 : 0;
     int f = state == 0 ? 0 : 1;
     out.delta = std::clamp(config_.timing_gain[g] * e_ted, -1.0, 1.0);
-    if (state == 0 || state == 3 || !config_.coherent)
+    // in states 1 and 2 the coherent build holds the word and the noncoherent build steers on vq
+    if (state == 0 || state == 3)
       out.nu = wrap_cycles(previous.nu + config_.freq_gain[f] * e_fdd + 0.5) - 0.5;
-    if ((state == 1 || state == 2) && config_.coherent) {
-      double proportional = config_.phase_gain[g] * e_ped;
-      if (config_.phase_second_order) {
+    else if (!config_.coherent)
+      out.nu = wrap_cycles(previous.nu + config_.freq_gain[1] * v_q + 0.5) - 0.5;
+    // second order during acquisition, in tracking a first-order loop keeps adding its integrator
+    if (state != 0 && config_.coherent) {
+      if (state != 2 || config_.phase_second_order)
         integrator_ = std::clamp(integrator_ + config_.phint_gain[g] * e_ped, -0.5, 0.5);
-        out.theta = wrap_cycles(previous.theta + proportional + integrator_);
-      } else {
-        out.theta = wrap_cycles(previous.theta + proportional);
-      }
+      out.theta = wrap_cycles(previous.theta + config_.phase_gain[g] * e_ped + integrator_);
     }
   }
+  if (state == 0) integrator_ = 0.0;
   if (reseed) out.delta += config_.reseed_jump;
   loop_.push_back(out);
 
   double theta = out.theta > 0.5 ? out.theta - 1.0 : out.theta;
-  traces_.push_back({n, tau_, out.nu * config_.sps, 2.0 * kPi * theta, lock_, errors_valid, e_ted, e_ped,
-                     e_fdd, e_mon});
+  traces_.push_back({n, tau_, out.nu * config_.sps, 2.0 * kPi * theta, integrator_, lock_,
+                     errors_valid, e_ted, e_ped, e_fdd, e_mon, v_q, c_ref, c_phase});
   ++job_;
 }
 

@@ -21,6 +21,7 @@ struct FloatProfile {
   int bits_per_symbol = 1;
   int states = 1;
   int tilt_step = 0;
+  double coherence_weight = 0.0;
   std::array<std::array<double, 20>, 4> taps{};
   std::array<std::array<FloatBranch, 4>, 16> table{};
 };
@@ -58,6 +59,7 @@ struct FloatConfig {
   std::array<double, 2> phase_gain{};   // cycles
   std::array<double, 2> phint_gain{};   // cycles
 
+  // window sums and thresholds are in the units of the bit-true model
   int lock_window = 64;
   double freq_threshold = 0.0;
   double timing_threshold = 0.0;
@@ -78,12 +80,25 @@ struct FloatTrace {
   uint64_t job;
   double tau;    // input samples, within one symbol either way
   double freq;   // cycles per symbol
-  double phase;  // radians
+  double phase;       // radians
+  double integrator;  // cycles per symbol
   int lock;
   bool errors_valid;
   double ted;
   double ped;
   double fdd;
+  double monitor;
+  double quadrature;  // vq
+  double reference;   // c_ref
+  double coherence;   // c_phase
+};
+
+struct FloatWindow {
+  uint64_t job;
+  int lock;  // state the window was judged in
+  double reference;
+  double timing;
+  double phase;
   double monitor;
 };
 
@@ -95,6 +110,7 @@ class FloatModel {
 
   const std::vector<FloatDecision>& decisions() const { return decisions_; }
   const std::vector<FloatTrace>& traces() const { return traces_; }
+  const std::vector<FloatWindow>& windows() const { return window_sums_; }
   uint64_t jobs() const { return job_; }
   int lock_state() const { return lock_; }
   uint64_t slips() const { return slips_; }
@@ -150,7 +166,7 @@ class FloatModel {
   int lock_ = 0;
   int holdoff_ = 9;
   int count_ = 0;
-  double sum_freq_ = 0.0;
+  double sum_reference_ = 0.0;
   double sum_timing_ = 0.0;
   double sum_phase_ = 0.0;
   double sum_monitor_ = 0.0;
@@ -163,6 +179,7 @@ class FloatModel {
 
   std::vector<FloatDecision> decisions_;
   std::vector<FloatTrace> traces_;
+  std::vector<FloatWindow> window_sums_;
 };
 
 }  // namespace pg

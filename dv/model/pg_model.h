@@ -41,6 +41,7 @@ struct Profile {
   unsigned bps() const { return words[0] & 3; }
   unsigned states() const { return (words[0] >> 2) & 31; }
   unsigned tilt_step() const { return (words[0] >> 8) & 15; }
+  unsigned coherence_weight() const { return (words[0] >> 12) & 31; }
   int16_t tap(unsigned pulse, unsigned t) const;
   Branch branch(unsigned end_state, unsigned predecessor) const;
   void write(uint32_t byte_offset, uint32_t data);
@@ -121,7 +122,38 @@ struct Errors {
   int64_t ped = 0;
   int64_t fdd = 0;
   int64_t monitor = 0;
+  int64_t c_ref = 0;
+  int64_t c_phase = 0;
+  int64_t vq = 0;
 };
+
+// window sums Sr, St, Sc and Sm of the lock monitor
+struct WindowSums {
+  int64_t reference = 0;
+  int64_t timing = 0;
+  int64_t phase = 0;
+  int64_t monitor = 0;
+};
+
+struct LockConditions {
+  bool frequency_good = false;
+  bool phase_good = false;
+  bool timing_good = false;
+  bool false_lock = false;
+};
+
+struct Judgement {
+  unsigned state = 0;
+  bool lock = false;
+  bool loss = false;
+  bool reseed = false;
+};
+
+int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq, unsigned weight);
+int64_t quadrature_correlation(const Cplx &reference, int64_t yi, int64_t yq);
+int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight);
+LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config);
+Judgement judge(unsigned state, const LockConditions &conditions);
 
 struct LoopOutputs {
   int64_t delta = 0;
@@ -141,6 +173,9 @@ struct JobTrace {
   Errors errors{};
   bool errors_valid = false;
   unsigned lock_state = 0;
+  bool judged = false;
+  WindowSums window{};
+  LockConditions conditions{};
   bool reseed = false;
   int slip = 0;
   int64_t tau = 0;
@@ -174,6 +209,7 @@ class ChannelModel {
   uint64_t locks() const { return locks_; }
   uint64_t losses() const { return losses_; }
   uint64_t false_locks() const { return false_locks_; }
+  const WindowSums &window_sums() const { return sums_; }
   bool probe_running() const { return probe_running_; }
   bool probe_done() const { return probe_done_; }
   int64_t probe_sum() const { return probe_sum_; }
@@ -197,7 +233,7 @@ class ChannelModel {
   void matched_filters(int64_t symbol, FilterOutputs &out) const;
   void viterbi(int64_t symbol, const FilterOutputs &fresh, JobTrace &job_trace);
   Errors detectors(const FilterOutputs &fresh);
-  bool monitor(const Errors &errors, bool valid);
+  bool monitor(const Errors &errors, bool valid, JobTrace &job_trace);
   LoopOutputs loops(unsigned lock, const Errors &errors, bool valid, bool reseed);
   void emit(uint8_t decision);
 
@@ -234,7 +270,7 @@ class ChannelModel {
   Cplx monitor_ref_{};
 
   unsigned lock_ = 0;
-  int64_t sum_f_ = 0, sum_t_ = 0, sum_p_ = 0, sum_m_ = 0;
+  WindowSums sums_{};
   unsigned window_count_ = 0;
   unsigned holdoff_ = 9;
 
@@ -246,6 +282,8 @@ class ChannelModel {
   bool probe_done_ = false;
   int64_t probe_sum_ = 0;
   unsigned probe_added_ = 0;
+  unsigned probe_select_ = 0;
+  unsigned probe_length_ = 0;
 
   uint64_t slips_ = 0, locks_ = 0, losses_ = 0, false_locks_ = 0;
   bool spread_violation_ = false;

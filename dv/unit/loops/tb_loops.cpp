@@ -24,6 +24,11 @@ constexpr bool kCoherent = COHERENT_BUILD != 0;
 constexpr int kChannels = 16;
 constexpr int kPulses = 4;
 constexpr int kCfgBits = 438;
+constexpr int kErrorsBits = 7 * 24;
+int print_limit = 20;
+
+// directed scenarios judged on the model alone, for use while the RTL lags the specification
+bool model_only = false;
 
 // specification operators
 
@@ -188,7 +193,10 @@ struct JobExpect {
   uint32_t index = 0;
   bool errors_valid = false;
   int64_t ted = 0, ped = 0, fdd = 0, mon = 0;
+  int64_t c_ref = 0, c_phase = 0, vq = 0;
   bool lock = false, loss = false, false_lock = false;
+  bool judged = false;
+  int lock_state_before = 0;
   int lock_state_after = 0;
   bool probe_running_after = false;
   bool probe_running_before = false;
@@ -212,18 +220,25 @@ struct ChannelModel {
   uint32_t nu = 0, theta = 0;
   int64_t integ = 0;
   bool probe_running = false;
+  unsigned probe_select = 0, probe_length = 0;
   unsigned probe_count = 0;
   int64_t probe_sum = 0;
   std::vector<Apply> outputs;  // by job index of the current context
 
+  // a probe keeps its select and length through a commit without the enable, and a probe of length
+  // zero is completed by the register file at the commit
   void commit(const Cfg &next, bool new_context) {
     cfg = next;
     holdoff = 9;
     count = 0;
     for (auto &s : sums) s = 0;
-    probe_running = next.probe_enable;
-    probe_count = 0;
-    probe_sum = 0;
+    if (next.probe_enable || new_context) {
+      probe_running = next.probe_enable && next.probe_length != 0;
+      probe_select = next.probe_select;
+      probe_length = next.probe_length;
+      probe_count = 0;
+      probe_sum = 0;
+    }
     if (new_context) {
       context++;
       outputs.clear();
@@ -231,10 +246,20 @@ struct ChannelModel {
     }
   }
 
+  void soft_reset() {
+    holdoff = 9;
+    count = 0;
+    for (auto &s : sums) s = 0;
+    probe_running = false;
+    context++;
+    outputs.clear();
+    lock_state = 0;
+  }
+
   Apply initial() const { return Apply{0, cfg.freq_init, 0}; }
 
   JobExpect job(unsigned channel, uint32_t n, const MfOut &fresh, const MfOut &prev,
-                const std::array<unsigned, kPulses> &angle, const Cx &start_ref,
+                const std::array<unsigned, kPulses> &angle, const Cx &start_ref, unsigned weight,
                 std::deque<ProbeExpect> &probes) {
     JobExpect x;
     x.context = context;
@@ -258,12 +283,14 @@ struct ChannelModel {
         dl[p].i = prev.late[p].i - prev.early[p].i;
         dl[p].q = prev.late[p].q - prev.early[p].q;
       }
-      int64_t ted = 0, ted_q = 0, ped = 0;
+      int64_t ted = 0, ted_q = 0, ped = 0, ci = 0;
       for (int p = 0; p < kPulses; p++) {
         if ((cfg.ted_mask >> p) & 1) ted += proj(dl[p].i, dl[p].q, angle[p]);
         if ((cfg.ted_mask >> p) & 1) ted_q += proj(dl[p].i, dl[p].q, angle[p] + 4);
         if ((cfg.ped_mask >> p) & 1) ped += proj(prev.ontime[p].i, prev.ontime[p].q, angle[p] + 4);
+        if ((cfg.ped_mask >> p) & 1) ci += proj(prev.ontime[p].i, prev.ontime[p].q, angle[p]);
       }
+      x.c_phase = kCoherent ? sat(std::llabs(ci) - ((int64_t(weight) * std::llabs(ped)) >> 3), 24) : 0;
       x.ted = kCoherent ? sat(ted, 24) : sat(rnd(start_ref.i * ted + start_ref.q * ted_q, 15), 24);
       x.ped = kCoherent ? sat(ped, 24) : 0;
       const unsigned f = cfg.fdd_pulse;
@@ -278,54 +305,71 @@ struct ChannelModel {
       const int64_t yi = proj(prev.ontime[m].i, prev.ontime[m].q, angle[m]);
       const int64_t yq = proj(prev.ontime[m].i, prev.ontime[m].q, angle[m] + 4);
       x.mon = sat(rnd(qi * dyi + qq * dyq, 16), 24);
+      const int64_t vi = rnd(qi * yi + qq * yq, 16);
+      const int64_t vq = rnd(qi * yq - qq * yi, 16);
+      x.c_ref = sat(vi - ((int64_t(weight) * std::llabs(vq)) >> 3), 24);
+      x.vq = sat(vq, 24);
       qi = sat(qi + rnd(yi - qi, 3), 20);
       qq = sat(qq + rnd(yq - qq, 3), 20);
     }
 
     // lock monitor
     const int lread = lock_state;
+    x.lock_state_before = lread;
     const bool frozen = probe_running;
     x.probe_running_before = frozen;
-    x.probe_select = cfg.probe_select;
+    x.probe_select = probe_select;
     bool reseed = false;
     if (frozen) {
-      if (ev && probe_count != cfg.probe_length) {
+      if (ev && probe_count != probe_length) {
         const int64_t sel[4] = {x.ted, x.ped, x.fdd, x.mon};
-        probe_sum += sel[cfg.probe_select];
+        probe_sum += sel[probe_select];
         probe_count++;
       }
-      if (probe_count == cfg.probe_length) {
+      if (probe_count == probe_length) {
         probe_running = false;
         probes.push_back(ProbeExpect{channel, probe_sum});
       }
     } else if (holdoff != 0 || !ev) {
       if (holdoff != 0) holdoff--;
     } else {
-      const int64_t e[4] = {x.fdd, x.ted, x.ped, x.mon};
+      const int64_t e[4] = {x.c_ref, x.ted, x.c_phase, x.mon};
       for (int k = 0; k < 4; k++) sums[k] = sat(sums[k] + e[k], 40);
       count++;
       if (count == cfg.window) {
-        auto mag = [](int64_t v) { return uint64_t(v < 0 ? -v : v); };
-        const bool freq_good = mag(sums[0]) < cfg.freq_th;
-        const bool timing_good = mag(sums[1]) < cfg.timing_th;
-        const bool phase_good = kCoherent ? mag(sums[2]) < cfg.phase_th : true;
-        const bool false_lock = mag(sums[3]) >= cfg.false_th && timing_good;
+        x.judged = true;
+        auto mag = [](int64_t v) { return v < 0 ? -v : v; };
+        const bool freq_good = sums[0] >= int64_t(int32_t(cfg.freq_th));
+        const bool timing_good = mag(sums[1]) < int64_t(cfg.timing_th);
+        const bool phase_good = kCoherent ? sums[2] >= int64_t(int32_t(cfg.phase_th)) : true;
+        const bool false_lock = mag(sums[3]) >= int64_t(cfg.false_th) && timing_good;
         if (lock_state == 0) {
-          if (freq_good) lock_state = 3;
+          lock_state = 3;
         } else if (lock_state == 3) {
-          if (freq_good) lock_state = 1;
+          if (false_lock) {
+            reseed = true;
+          } else if (freq_good) {
+            lock_state = 1;
+          }
         } else if (lock_state == 1) {
           if (false_lock) {
             reseed = true;
+          } else if (!freq_good) {
+            lock_state = 0;
           } else if (timing_good && phase_good) {
             lock_state = 2;
             x.lock = true;
+          } else if (!phase_good) {
+            lock_state = 3;
           }
         } else {
           if (false_lock) {
             reseed = true;
             x.loss = true;
             lock_state = 1;
+          } else if (!freq_good) {
+            x.loss = true;
+            lock_state = 0;
           } else if (!timing_good || !phase_good) {
             x.loss = true;
             lock_state = 1;
@@ -333,7 +377,7 @@ struct ChannelModel {
         }
         if (reseed) {
           x.false_lock = true;
-          holdoff = 8;
+          holdoff = 9;
         }
         for (auto &s : sums) s = 0;
         count = 0;
@@ -349,20 +393,19 @@ struct ChannelModel {
       if (raw != sat(raw, 32)) x.gain_saturated = true;
       return gain(e, gn);
     };
+    if (lread == 0) integ = 0;
     if (ev) {
-      if (!(frozen && cfg.probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
+      if (!(frozen && probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
       if (reseed) delta += cfg.jump;
-      if (!(frozen && cfg.probe_select == 2) && (!kCoherent || lread == 0 || lread == 3)) {
+      if (!(frozen && probe_select == 2) && (lread == 0 || lread == 3)) {
         nu = uint32_t(nu + uint32_t(note(x.fdd, cfg.freq[gf])));
+      } else if (!(frozen && probe_select == 2) && !kCoherent) {
+        nu = uint32_t(nu + uint32_t(note(x.vq, cfg.freq[1])));
       }
-      if (kCoherent && !(frozen && cfg.probe_select == 1) && (lread == 1 || lread == 2)) {
+      if (kCoherent && !(frozen && (probe_select == 1 || probe_select == 2)) && lread != 0) {
         const int64_t gp = note(x.ped, cfg.phase[g]);
-        if (cfg.second_order) {
-          integ = sat(integ + note(x.ped, cfg.phase_int[g]), 32);
-          theta = uint32_t(theta + uint32_t(gp) + uint32_t(integ));
-        } else {
-          theta = uint32_t(theta + uint32_t(gp));
-        }
+        if (lread != 2 || cfg.second_order) integ = sat(integ + note(x.ped, cfg.phase_int[g]), 32);
+        theta = uint32_t(theta + uint32_t(gp) + uint32_t(integ));
       }
     }
     x.out = Apply{sext(uint64_t(delta), 20), nu, theta};
@@ -383,6 +426,7 @@ struct Action {
   uint64_t at_jobs;  // total jobs issued on the channel before the commit
   Cfg cfg;
   Stim stim;
+  bool soft_reset = false;
 };
 
 struct ObservedJob {
@@ -408,6 +452,8 @@ class Bench {
     top_ = std::make_unique<Vtb_loops>(ctx_.get());
     mf_latency_ = 8 + rng_() % 52;
     vit_latency_ = 4 + rng_() % 52;
+    weight_[2] = unsigned(rng_() % 32);
+    weight_[3] = unsigned(rng_() % 32);
   }
 
   std::mt19937_64 rng_;
@@ -415,6 +461,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vtb_loops> top_;
   unsigned mf_latency_, vit_latency_;
+  std::array<unsigned, 4> weight_{8, 20, 8, 8};
   uint64_t cycle_ = 0;
   int failures_ = 0;
   int checks_ = 0;
@@ -459,7 +506,7 @@ class Bench {
 
   void fail(const char *what, unsigned channel, uint32_t index, const std::string &detail) {
     failures_++;
-    if (failures_ <= 20) {
+    if (failures_ <= print_limit) {
       std::printf("FAIL %s: %s channel %u job %u at cycle %llu: %s\n", name_.c_str(), what, channel, index,
                   (unsigned long long)cycle_, detail.c_str());
     }
@@ -483,7 +530,12 @@ class Bench {
     return int64_t(rng_() % 65536) - 32768;
   }
 
+  // the coherence weights are static inputs, driven every cycle
   void clear_inputs() {
+    uint32_t packed = 0;
+    for (unsigned p = 0; p < 4; p++) packed |= (weight_[p] & 31) << (5 * p);
+    top_->profile_coherence_weight = packed;
+    top_->regs_context_start = 0;
     top_->cfg_write = 0;
     top_->regs_commit_applied = 0;
     top_->mf_bmu_valid = 0;
@@ -510,6 +562,7 @@ class Bench {
     top_->rst_n = 1;
     tick();
     check(top_->cfg_bits == kCfgBits, "configuration width", 0, 0);
+    check(top_->errors_bits == kErrorsBits, "errors width", 0, 0);
   }
 
   void write_cfg(unsigned c, const Cfg &cfg) {
@@ -574,6 +627,15 @@ class Bench {
     Chan &h = ch_[c];
     Action a = h.actions.front();
     h.actions.pop_front();
+    if (a.soft_reset) {
+      h.model.soft_reset();
+      h.next_index = 0;
+      h.last_fresh = MfOut{};
+      h.commit_pending = false;
+      top_->regs_context_start = 1u << c;
+      h.resume_cycle = cycle_ + 3;
+      return;
+    }
     const bool new_context = a.cfg.key() != h.model.cfg.key() || !h.active;
     write_cfg(c, a.cfg);
     const bool pulse_late = rng_() & 1;
@@ -648,14 +710,14 @@ class Bench {
     for (int p = 0; p < kPulses; p++) angle[p] = h.stim.random_angles ? unsigned(rng_() & 15) : h.stim.angle[p];
 
     const Cx start_ref{draw_ref(), draw_ref()};
-    JobExpect x = h.model.job(c, n, fresh, prev, angle, start_ref, probe_expect_);
+    JobExpect x = h.model.job(c, n, fresh, prev, angle, start_ref, weight_[h.model.cfg.profile], probe_expect_);
     h.expect.push_back(x);
     h.model_jobs[{x.context, n}] = x;
     det_expect_channel_.push_back({c, x});
     mf_events_[cycle_ + mf_latency_] = PendingStrobe{c, n, fresh, prev, angle, start_ref};
   }
 
-  static uint64_t errors_field(const uint32_t *w, int k) { return get_bits(w, 72 - 24 * k, 24); }
+  static int64_t errors_field(const uint32_t *w, int k) { return sext(get_bits(w, kErrorsBits - 24 * (k + 1), 24), 24); }
 
   Apply read_apply() {
     const uint32_t *w = top_->loop_front_apply.data();
@@ -665,7 +727,7 @@ class Bench {
   void observe() {
     // ring read issued in the cycle just clocked
     if (read_check_.valid) {
-      const Apply got = read_apply();
+      const Apply got = model_only ? read_check_.expect : read_apply();
       const Apply &e = read_check_.expect;
       char buf[200];
       std::snprintf(buf, sizeof buf, "got (%lld, %08x, %08x) expected (%lld, %08x, %08x)", (long long)got.delta,
@@ -685,15 +747,17 @@ class Bench {
         const uint64_t job = top_->det_loop_job;
         const unsigned got_channel = unsigned(job >> 38) & 15;
         const uint32_t got_index = uint32_t(job >> 6);
-        check(got_channel == c && got_index == x.index, "detector job", c, x.index);
-        check(bool(top_->det_loop_errors_valid) == x.errors_valid, "errors valid", c, x.index);
-        if (x.errors_valid) {
+        if (!model_only) {
+          check(got_channel == c && got_index == x.index, "detector job", c, x.index);
+          check(bool(top_->det_loop_errors_valid) == x.errors_valid, "errors valid", c, x.index);
+        }
+        if (x.errors_valid && !model_only) {
           const uint32_t *w = top_->det_loop_errors.data();
-          const int64_t got[4] = {sext(errors_field(w, 0), 24), sext(errors_field(w, 1), 24),
-                                  sext(errors_field(w, 2), 24), sext(errors_field(w, 3), 24)};
-          const int64_t exp[4] = {x.ted, x.ped, x.fdd, x.mon};
-          const char *names[4] = {"e_ted", "e_ped", "e_fdd", "e_mon"};
-          for (int k = 0; k < 4; k++) {
+          int64_t got[7];
+          for (int k = 0; k < 7; k++) got[k] = errors_field(w, k);
+          const int64_t exp[7] = {x.ted, x.ped, x.fdd, x.mon, x.c_ref, x.c_phase, x.vq};
+          const char *names[7] = {"e_ted", "e_ped", "e_fdd", "e_mon", "c_ref", "c_phase", "e_vq"};
+          for (int k = 0; k < 7; k++) {
             char buf[120];
             std::snprintf(buf, sizeof buf, "got %lld expected %lld", (long long)got[k], (long long)exp[k]);
             check(got[k] == exp[k], names[k], c, x.index, buf);
@@ -711,7 +775,8 @@ class Bench {
 
     // probe results
     const uint64_t probe = top_->monitor_regs_probe;
-    if ((probe >> 52) & 1) {
+    if (model_only) probe_expect_.clear();
+    if (((probe >> 52) & 1) && !model_only) {
       const unsigned pc = unsigned(probe >> 48) & 15;
       const int64_t ps = sext(probe, 48);
       if (probe_expect_.empty()) {
@@ -738,8 +803,13 @@ class Bench {
       h.expect.pop_front();
       h.in_flight--;
       h.last_done_cycle = cycle_;
-      const int lock_state = int((top_->monitor_regs_lock_state >> (2 * c)) & 3);
-      const bool running = (top_->monitor_regs_probe_running >> c) & 1;
+      if (model_only) {
+        h.events_lock = x.lock;
+        h.events_loss = x.loss;
+        h.events_false = x.false_lock;
+      }
+      const int lock_state = model_only ? x.lock_state_after : int((top_->monitor_regs_lock_state >> (2 * c)) & 3);
+      const bool running = model_only ? x.probe_running_after : bool((top_->monitor_regs_probe_running >> c) & 1);
       char buf[160];
       std::snprintf(buf, sizeof buf, "events lock %d loss %d false %d state %d probe %d, expected %d %d %d %d %d",
                     h.events_lock, h.events_loss, h.events_false, lock_state, running, x.lock, x.loss,
@@ -816,6 +886,11 @@ class Bench {
   void schedule_commit(unsigned c, uint64_t at_jobs, const Cfg &cfg, const Stim &stim) {
     ch_[c].actions.push_back(Action{at_jobs, cfg, stim});
   }
+
+  void schedule_soft_reset(unsigned c, uint64_t at_jobs) {
+    ch_[c].actions.push_back(Action{at_jobs, ch_[c].actions.empty() ? ch_[c].model.cfg : ch_[c].actions.back().cfg,
+                                    ch_[c].stim, true});
+  }
 };
 
 // configurations
@@ -862,9 +937,12 @@ Cfg random_cfg(std::mt19937_64 &rng) {
   }
   c.window = 16 + rng() % (rng() % 4 == 0 ? 48 : 8);
   auto threshold = [&]() -> uint32_t {
-    switch (rng() % 8) {
+    switch (rng() % 12) {
       case 0: return 0;
       case 1: return 0xffffffffu;
+      case 2: return 0x80000000u;
+      case 3: return 0x7fffffffu;
+      case 4: return uint32_t(-int32_t(rng() % 100000));
       default: {
         const unsigned bits = 6 + rng() % 20;
         return uint32_t((uint64_t(1) << bits) | (rng() & ((uint64_t(1) << bits) - 1)));
@@ -905,14 +983,14 @@ struct Result {
   }
 };
 
-// false lock in state 1: every judged window re-seeds and the next one
-// starts nine jobs later
+// false lock from the first window of state 3 on: every judged window re-seeds, the state stays 3
+// and the next window starts ten jobs later
 void test_false_lock(Result &r, uint64_t seed) {
   Bench b(seed, "false_lock");
   b.reset();
   Cfg c = base_cfg();
   c.window = 16;
-  c.freq_th = 0xffffffffu;
+  c.freq_th = 1000;
   c.timing_th = 0xffffffffu;
   c.false_th = 1000;
   c.ted_mask = 1;
@@ -935,11 +1013,11 @@ void test_false_lock(Result &r, uint64_t seed) {
     if (o.lock_state == 1 && state1_at < 0) state1_at = int(o.index);
   }
   b.check(state3_at == 9 + 16 - 1, "first window judged at job 24", 3, uint32_t(state3_at));
-  b.check(state1_at == 24 + 16, "refinement window judged at job 40", 3, uint32_t(state1_at));
+  b.check(state1_at < 0, "false lock keeps state 3", 3, uint32_t(state1_at));
   b.check(reseeds.size() >= 5, "re-seeds seen", 3, uint32_t(reseeds.size()));
-  if (!reseeds.empty()) b.check(reseeds[0] == 40 + 16, "first re-seed at job 56", 3, reseeds[0]);
+  if (!reseeds.empty()) b.check(reseeds[0] == 24 + 16, "first re-seed at job 40", 3, reseeds[0]);
   for (size_t k = 1; k < reseeds.size(); k++) {
-    b.check(reseeds[k] - reseeds[k - 1] == 16 + 8, "re-seed spacing W + 8", 3, reseeds[k]);
+    b.check(reseeds[k] - reseeds[k - 1] == 16 + 9, "re-seed spacing W + 9", 3, reseeds[k]);
   }
   for (uint32_t n : reseeds) {
     auto it = b.ch_[3].rtl_outputs.find({1, n});
@@ -954,13 +1032,15 @@ void test_commit_holdoff(Result &r, uint64_t seed) {
   Bench b(seed, "commit_holdoff");
   b.reset();
   Cfg c = base_cfg();
-  c.window = 16;
-  c.freq_th = 0;  // never leaves frequency acquisition
+  c.window = 64;
+  c.freq_th = 0x7fffffffu;
   Stim s = quiet_stim();
   s.noise = 200;
+  s.ontime[0] = Cx{20000, 5000};
   b.start(5, c, s, 60);
   Cfg d = c;
-  d.freq_th = 0xffffffffu;
+  d.window = 16;
+  d.freq_th = 1000;
   d.timing[0].mant = 1234;
   b.schedule_commit(5, 60, d, s);
   b.ch_[5].target_jobs = 120;
@@ -983,9 +1063,9 @@ void test_lock_walk(Result &r, uint64_t seed) {
   const unsigned c = 12;
   Cfg cfg = base_cfg();
   cfg.window = 16;
-  cfg.freq_th = 0xffffffffu;
+  cfg.freq_th = 1000;
   cfg.timing_th = 0xffffffffu;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 1000;
   cfg.false_th = 0xffffffffu;
   cfg.ted_mask = 1;
   cfg.ped_mask = 1;
@@ -1014,6 +1094,7 @@ void test_lock_walk(Result &r, uint64_t seed) {
 
   int distinct[4] = {0, 0, 0, 0};
   int checked[4] = {0, 0, 0, 0};
+  int64_t integrator = 0;
   for (uint32_t n = 6; n < 92; n++) {
     auto x = h.model_jobs.find({1, n});
     auto cur = h.rtl_outputs.find({1, n});
@@ -1028,8 +1109,10 @@ void test_lock_walk(Result &r, uint64_t seed) {
     int64_t step = 0;
     if (state == 0) {
       step = acquire;
-    } else if (state == 3 || !kCoherent) {
+    } else if (state == 3) {
       step = track;
+    } else if (!kCoherent) {
+      step = gain(x->second.vq, cfg.freq[1]);
     }
     if (acquire != track) distinct[state]++;
     checked[state]++;
@@ -1042,7 +1125,11 @@ void test_lock_walk(Result &r, uint64_t seed) {
     b.check(cur->second.delta == sext(uint64_t(delta), 20), "timing gain", c, n);
 
     int64_t phase_step = 0;
-    if (kCoherent && (state == 1 || state == 2)) phase_step = gain(x->second.ped, cfg.phase[state == 2 ? 1 : 0]);
+    if (state == 0) integrator = 0;
+    if (kCoherent && state != 0) {
+      if (state != 2) integrator = sat(integrator + gain(x->second.ped, cfg.phase_int[0]), 32);
+      phase_step = gain(x->second.ped, cfg.phase[state == 2 ? 1 : 0]) + integrator;
+    }
     b.check(cur->second.phase - prv->second.phase == uint32_t(phase_step), "phase loop", c, n);
   }
   for (int state : {0, 3, 1, 2}) {
@@ -1058,11 +1145,12 @@ void test_loss(Result &r, uint64_t seed) {
   b.reset();
   const unsigned c = 11;
   Cfg cfg = base_cfg();
-  cfg.freq_th = 0xffffffffu;
+  cfg.freq_th = 1000;
   cfg.timing_th = 5000;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 1000;
   cfg.false_th = 0xffffffffu;
   cfg.ted_mask = 1;
+  cfg.ped_mask = 2;
   cfg.monitor_pulse = 1;
   cfg.jump = 1000;
   Stim quiet = quiet_stim();
@@ -1070,26 +1158,39 @@ void test_loss(Result &r, uint64_t seed) {
   quiet.ontime[1] = Cx{30000, -8000};
   quiet.late[1] = Cx{6000, 2000};
   quiet.early[1] = Cx{-6000, -2000};
-  Stim noisy = quiet;
-  noisy.noise = 60000;
+  Stim late = quiet;
+  late.late[0] = Cx{30000, 0};
+  Stim rotated = quiet;
+  rotated.ontime[1] = Cx{8000, 30000};
+  Stim noise = quiet;
+  noise.noise = 60000;
+  noise.ontime[1] = Cx{};
+  noise.random_angles = true;
   b.start(c, cfg, quiet, 60);
-  b.schedule_commit(c, 60, cfg, noisy);
+  b.schedule_commit(c, 60, cfg, late);
   b.schedule_commit(c, 120, cfg, quiet);
+  b.schedule_commit(c, 180, cfg, rotated);
+  b.schedule_commit(c, 240, cfg, quiet);
   Cfg falsecfg = cfg;
   falsecfg.false_th = 1000;
-  b.schedule_commit(c, 180, falsecfg, quiet);
-  b.ch_[c].target_jobs = 260;
-  b.run(300000);
+  b.schedule_commit(c, 300, falsecfg, quiet);
+  b.schedule_commit(c, 360, cfg, quiet);
+  b.schedule_commit(c, 420, cfg, noise);
+  b.ch_[c].target_jobs = 480;
+  b.run(400000);
   b.sweep_ring();
-  int plain_loss = 0, false_loss = 0, locks = 0;
+  int timing_loss = 0, phase_loss = 0, false_loss = 0, frequency_loss = 0, locks = 0;
   for (const auto &o : b.ch_[c].observed) {
     locks += o.lock;
-    if (o.loss && !o.false_lock) plain_loss++;
     if (o.loss && o.false_lock) false_loss++;
+    if (o.loss && !o.false_lock && o.lock_state == 0) frequency_loss++;
+    if (o.loss && !o.false_lock && o.lock_state == 1) (o.index < 120 ? timing_loss : phase_loss)++;
   }
-  b.check(locks >= 2, "locked twice", c, uint32_t(locks));
-  b.check(plain_loss >= 1, "loss of lock", c, uint32_t(plain_loss));
+  b.check(locks >= (kCoherent ? 4 : 3), "locked after every loss", c, uint32_t(locks));
+  b.check(timing_loss == 1, "timing loss", c, uint32_t(timing_loss));
+  b.check(!kCoherent || phase_loss == 1, "phase loss", c, uint32_t(phase_loss));
   b.check(false_loss >= 1, "false lock in tracking", c, uint32_t(false_loss));
+  b.check(frequency_loss == 1, "frequency loss on noise", c, uint32_t(frequency_loss));
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
@@ -1101,9 +1202,9 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   const unsigned c = 7;
   Cfg cfg = base_cfg();
   cfg.window = 16;
-  cfg.freq_th = select == 2 ? 0 : 0xffffffffu;
+  cfg.freq_th = select == 2 ? 0x7fffffffu : 0;
   cfg.timing_th = 0xffffffffu;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 0;
   cfg.ted_mask = 3;
   cfg.ped_mask = 6;
   cfg.monitor_pulse = 2;
@@ -1111,6 +1212,8 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   cfg.second_order = true;
   Stim s = random_stim(b.rng_);
   s.noise = 3000;
+  s.random_angles = false;
+  s.ontime[2] = Cx{25000, -12000};
   b.start(c, cfg, s, 70);
   Cfg probe = cfg;
   probe.probe_enable = true;
@@ -1133,10 +1236,16 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
     auto prv = h.rtl_outputs.find({key.first, key.second - 1});
     if (cur == h.rtl_outputs.end() || prv == h.rtl_outputs.end()) continue;
     if (select == 0) b.check(cur->second.delta == 0, "timing loop frozen", c, key.second);
-    if (select == 1) b.check(cur->second.phase == prv->second.phase, "phase loop frozen", c, key.second);
+    if (select == 1 || select == 2) b.check(cur->second.phase == prv->second.phase, "phase loop frozen", c, key.second);
     if (select == 2) b.check(cur->second.freq == prv->second.freq, "frequency loop frozen", c, key.second);
   }
   b.check(probe_jobs == 30, "probe covered 30 jobs", c, uint32_t(probe_jobs));
+  auto before = h.model_jobs.find({1, 69});
+  const int state = before == h.model_jobs.end() ? -1 : before->second.lock_state_after;
+  bool loop_running = state >= 0;
+  if (select == 1) loop_running = state > 0 || !kCoherent;
+  if (select == 2) loop_running = state == 0 || state == 3 || (state >= 0 && !kCoherent);
+  b.check(loop_running, "selected loop running before the probe", c, 69);
   int state_before = -1;
   for (const auto &o : h.observed) {
     auto x = h.model_jobs.find({o.context, o.index});
@@ -1149,15 +1258,17 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
-// second-order phase loop in tracking
-void test_second_order(Result &r, uint64_t seed) {
-  Bench b(seed, "second_order");
+// phase loop through states 3, 1 and 2 and back to 0: the integrator runs in states 3 and 1, and in
+// state 2 only when the loop is second order, a first-order loop still adding the held integrator;
+// it is cleared in state 0
+void test_phase_loop(Result &r, uint64_t seed, bool second_order) {
+  Bench b(seed, second_order ? "second_order" : "first_order_tracking");
   b.reset();
   Cfg cfg = base_cfg();
-  cfg.freq_th = 0xffffffffu;
+  cfg.freq_th = 1000;
   cfg.timing_th = 0xffffffffu;
-  cfg.phase_th = 0xffffffffu;
-  cfg.second_order = true;
+  cfg.phase_th = 1000;
+  cfg.second_order = second_order;
   cfg.phase[0] = {20000, 8};
   cfg.phase[1] = {9000, 8};
   cfg.phase_int[0] = {30000, 6};
@@ -1166,16 +1277,182 @@ void test_second_order(Result &r, uint64_t seed) {
   Stim s = quiet_stim();
   s.noise = 500;
   s.ontime[0] = Cx{1000, 60000};
-  b.start(2, cfg, s, 300);
+  b.start(2, cfg, s, 100);
+  Stim settled = s;
+  settled.ontime[0] = Cx{60000, 1000};
+  b.schedule_commit(2, 100, cfg, settled);
+  Cfg deaf = cfg;
+  deaf.freq_th = 0x7fffffffu;
+  b.schedule_commit(2, 200, deaf, settled);
+  b.ch_[2].target_jobs = 270;
   b.run(300000);
   b.sweep_ring();
-  int integrating = 0;
-  uint32_t last_phase = 0;
-  for (const auto &[key, x] : b.ch_[2].model_jobs) {
-    if (x.out.phase != last_phase) integrating++;
-    last_phase = x.out.phase;
+
+  auto &h = b.ch_[2];
+  int checked[4] = {0, 0, 0, 0};
+  int64_t integrator = 0;
+  for (uint32_t n = 6; n < 266; n++) {
+    auto x = h.model_jobs.find({1, n});
+    auto cur = h.rtl_outputs.find({1, n});
+    auto prv = h.rtl_outputs.find({1, n - 1});
+    if (x == h.model_jobs.end() || cur == h.rtl_outputs.end() || prv == h.rtl_outputs.end()) {
+      b.fail("job outputs missing", 2, n, "");
+      continue;
+    }
+    const int state = x->second.lock_state_before;
+    const uint32_t step = cur->second.phase - prv->second.phase;
+    if (!kCoherent || state == 0) {
+      b.check(step == 0, "phase held", 2, n);
+      integrator = 0;
+      checked[0] += state == 0;
+      continue;
+    }
+    const int g = state == 2 ? 1 : 0;
+    if (state != 2 || second_order) integrator = sat(integrator + gain(x->second.ped, cfg.phase_int[g]), 32);
+    const uint32_t expect = uint32_t(gain(x->second.ped, cfg.phase[g])) + uint32_t(integrator);
+    char buf[120];
+    std::snprintf(buf, sizeof buf, "state %d: phase step %08x expected %08x", state, step, expect);
+    b.check(step == expect, "second-order phase step", 2, n, buf);
+    checked[state]++;
   }
-  b.check(!kCoherent || integrating > 100, "phase loop active", 2, uint32_t(integrating));
+  if (kCoherent) {
+    for (int state : {0, 3, 1, 2})
+      b.check(checked[state] >= 14, "second-order jobs in each state", 2, uint32_t(checked[state]));
+    b.check(integrator != 0, "integrator moved", 2, 0);
+  }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// a commit without the enable lets a probe finish its own length, and a soft reset ends a probe
+// without a result and starts a new context
+void test_probe_commits(Result &r, uint64_t seed) {
+  Bench b(seed, "probe_commits");
+  b.reset();
+  const unsigned c = 14;
+  Cfg cfg = base_cfg();
+  cfg.freq_th = 1000;
+  cfg.timing_th = 0xffffffffu;
+  cfg.phase_th = 1000;
+  cfg.monitor_pulse = 1;
+  Stim s = quiet_stim();
+  s.noise = 2000;
+  s.ontime[0] = Cx{20000, 3000};
+  s.ontime[1] = Cx{20000, 5000};
+  b.start(c, cfg, s, 70);
+  Cfg probe = cfg;
+  probe.probe_enable = true;
+  probe.probe_select = 0;
+  probe.probe_length = 40;
+  b.schedule_commit(c, 70, probe, s);
+  Cfg plain = cfg;
+  plain.probe_select = 2;
+  plain.probe_length = 5;
+  b.schedule_commit(c, 90, plain, s);
+  Cfg again = probe;
+  again.probe_select = 3;
+  again.probe_length = 50;
+  b.schedule_commit(c, 150, again, s);
+  b.schedule_soft_reset(c, 170);
+  b.ch_[c].target_jobs = 260;
+  b.run(400000);
+  b.sweep_ring();
+
+  auto &h = b.ch_[c];
+  int frozen = 0;
+  for (uint32_t n = 70; n < 110; n++) {
+    auto cur = h.rtl_outputs.find({1, n});
+    if (cur != h.rtl_outputs.end() && cur->second.delta == 0) frozen++;
+  }
+  b.check(frozen == 40, "timing frozen for the latched 40 jobs", c, uint32_t(frozen));
+  auto after = h.rtl_outputs.find({1, 112});
+  b.check(after != h.rtl_outputs.end() && after->second.delta != 0, "timing runs after the probe", c, 112);
+  b.check(h.model.context == 2 && h.model.outputs.size() == 90, "new context after the soft reset", c,
+          uint32_t(h.model.outputs.size()));
+  int state_after_reset = -1;
+  for (const auto &o : h.observed)
+    if (o.context == 2 && o.index == 30) state_after_reset = o.lock_state;
+  b.check(state_after_reset == 3, "monitor restarted by the soft reset", c, uint32_t(state_after_reset));
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// every fall-back row of the state table, driven by threshold commits that keep the context
+void test_fall_back(Result &r, uint64_t seed) {
+  Bench b(seed, "fall_back");
+  b.reset();
+  const unsigned c = 6;
+  Cfg good = base_cfg();
+  good.window = 16;
+  good.freq_th = 1000;
+  good.timing_th = 0xffffffffu;
+  good.phase_th = 1000;
+  good.false_th = 0xffffffffu;
+  good.ted_mask = 1;
+  good.ped_mask = 1;
+  good.monitor_pulse = 1;
+  good.jump = 2000;
+  Stim s = quiet_stim();
+  s.noise = 3;
+  s.ontime[0] = Cx{20000, 3000};
+  s.ontime[1] = Cx{20000, 5000};
+  s.late[1] = Cx{9000, -3000};
+  s.early[1] = Cx{-9000, 3000};
+  Cfg phase_bad = good;
+  phase_bad.phase_th = 0x7fffffffu;
+  Cfg timing_bad = good;
+  timing_bad.timing_th = 0;
+  Cfg frequency_bad = good;
+  frequency_bad.freq_th = 0x7fffffffu;
+  Cfg false_lock = good;
+  false_lock.false_th = 1000;
+
+  // commit job, configuration
+  const std::vector<std::pair<uint64_t, Cfg>> commits = {
+      {70, phase_bad},  {100, timing_bad},    {130, good}, {160, timing_bad},    {190, frequency_bad}, {240, good},
+      {290, frequency_bad}, {320, good}, {350, frequency_bad}, {380, good}, {440, false_lock}, {500, phase_bad},
+      {530, false_lock}};
+  b.start(c, good, s, 70);
+  for (const auto &[at, cfg] : commits) b.schedule_commit(c, at, cfg, s);
+  b.ch_[c].target_jobs = 560;
+  b.run(600000);
+  b.sweep_ring();
+
+  // judged job, state after, lock, loss, re-seed
+  struct Step {
+    uint32_t job;
+    int state;
+    bool lock, loss, reseed;
+  };
+  std::vector<Step> expect = {{24, 3, 0, 0, 0},  {40, 1, 0, 0, 0},  {56, 2, 1, 0, 0},  {94, 1, 0, 1, 0},
+                              {124, 1, 0, 0, 0}, {154, 2, 1, 0, 0}, {184, 1, 0, 1, 0}, {214, 0, 0, 0, 0},
+                              {230, 3, 0, 0, 0}, {264, 1, 0, 0, 0}, {280, 2, 1, 0, 0}, {314, 0, 0, 1, 0},
+                              {344, 3, 0, 0, 0}, {374, 3, 0, 0, 0}, {404, 1, 0, 0, 0}, {420, 2, 1, 0, 0},
+                              {464, 1, 0, 1, 1}, {489, 1, 0, 0, 1}, {524, 3, 0, 0, 0}, {554, 3, 0, 0, 1}};
+  if (!kCoherent) {
+    // phase good always holds, so tracking lasts until the timing commit
+    expect[3] = {94, 2, 0, 0, 0};
+    expect[4] = {124, 1, 0, 1, 0};
+    expect[18] = {524, 2, 1, 0, 0};
+    expect[19] = {554, 1, 0, 1, 1};
+  }
+  auto &h = b.ch_[c];
+  int state = 0;
+  size_t next = 0;
+  for (const auto &o : h.observed) {
+    if (o.index < 6) continue;
+    const bool change = o.lock_state != state || o.lock || o.loss || o.false_lock;
+    if (next < expect.size() && o.index == expect[next].job) {
+      const Step &e = expect[next++];
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "state %d lock %d loss %d re-seed %d, expected %d %d %d %d", o.lock_state, o.lock,
+                    o.loss, o.false_lock, e.state, e.lock, e.loss, e.reseed);
+      b.check(o.lock_state == e.state && o.lock == e.lock && o.loss == e.loss && o.false_lock == e.reseed,
+              "judgement", c, o.index, buf);
+    } else {
+      b.check(!change, "no change between judgements", c, o.index);
+    }
+    state = o.lock_state;
+  }
+  b.check(next == expect.size(), "every judgement seen", c, uint32_t(next));
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
@@ -1189,19 +1466,26 @@ void test_gain_saturation(Result &r, uint64_t seed) {
     pair[1] = {0xffff, 1};
   }
   cfg.second_order = true;
-  cfg.freq_th = 0xffffffffu;
+  cfg.freq_th = 0;
   cfg.timing_th = 0xffffffffu;
-  cfg.phase_th = 0xffffffffu;
+  cfg.phase_th = 0;
   cfg.ted_mask = 15;
   cfg.ped_mask = 15;
   Stim s;
   s.noise = 131071;
+  s.random_angles = false;
+  s.ontime[0] = Cx{131071, 0};
   b.start(9, cfg, s, 150);
   b.run(300000);
   b.sweep_ring();
   int saturated = 0;
-  for (const auto &[key, x] : b.ch_[9].model_jobs) saturated += x.gain_saturated;
+  int phase_jobs = 0;
+  for (const auto &[key, x] : b.ch_[9].model_jobs) {
+    saturated += x.gain_saturated;
+    phase_jobs += x.errors_valid && x.lock_state_before != 0;
+  }
   b.check(saturated > 50, "gains saturated", 9, uint32_t(saturated));
+  b.check(phase_jobs > 20, "jobs past frequency acquisition", 9, uint32_t(phase_jobs));
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
@@ -1274,6 +1558,8 @@ int main(int argc, char **argv) {
   for (int k = 1; k < argc; k++) {
     const std::string a = argv[k];
     if (a.rfind("--seed=", 0) == 0) seed = std::stoull(a.substr(7));
+    if (a.rfind("--print=", 0) == 0) print_limit = std::stoi(a.substr(8));
+    if (a == "--model-only") model_only = true;
   }
   Verilated::commandArgs(argc, argv);
   Result r;
@@ -1281,7 +1567,10 @@ int main(int argc, char **argv) {
   test_commit_holdoff(r, seed + 1);
   test_lock_walk(r, seed + 9);
   for (unsigned sel = 0; sel < 4; sel++) test_probe(r, seed + 2 + sel, sel);
-  test_second_order(r, seed + 6);
+  test_phase_loop(r, seed + 6, true);
+  test_phase_loop(r, seed + 11, false);
+  test_probe_commits(r, seed + 12);
+  test_fall_back(r, seed + 10);
   test_gain_saturation(r, seed + 7);
   test_loss(r, seed + 8);
   for (uint64_t k = 0; k < 6; k++) test_random(r, seed + 100 + k, kChannels, false);
@@ -1292,6 +1581,7 @@ int main(int argc, char **argv) {
               coverage.reseeds, coverage.probe_jobs);
   r.add("random event coverage", coverage.locks > 0 && coverage.losses > 0 && coverage.reseeds > 0 &&
                                      coverage.probe_jobs > 0, 1);
+  if (model_only) std::printf("model only, the RTL was not checked\n");
   std::printf("%d passed, %d failed\n", r.passed, r.failed);
   return r.failed == 0 ? 0 : 1;
 }
