@@ -5,9 +5,11 @@
 # reads under the front-end contracts of the checker
 # words: k-induction at depth 4 of the write-queue properties (watched word
 # leaves once, in order, unchanged and in time; pointers; live words leave by
-# a write), with the queue load bound taken as an assumption
-# load: the queue load bound and the no-overflow check by BMC only, because
-# its induction over the sum of 16 staging fills did not close
+# a write; no push into a full queue), with the queue load bound assumed
+# load: k-induction at depth 2 of the queue load bound (eight per queued word
+# plus the staged samples of all channels) and the read-phase lemmas it needs,
+# with the other checks removed; bitwuzla closes it, yices did not finish in
+# the runs tried
 [tasks]
 words
 load
@@ -15,11 +17,12 @@ load
 [options]
 words: mode prove
 words: depth 4
-load: mode bmc
-load: depth 16
+load: mode prove
+load: depth 2
 
 [engines]
-smtbmc yices
+words: smtbmc yices
+load: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top pg_ingress_formal pg_pkg.sv pg_ram_1rw.sv pg_ram_1r1w.sv fakeram7_256x256.sv fakeregfile_64x64.sv pg_sample_fifo.sv pg_ingress_write_queue.sv pg_ingress.sv pg_ingress_checker.sv pg_ingress_formal.sv --blackboxed-module fakeram7_256x256 --blackboxed-module fakeregfile_64x64
@@ -28,6 +31,7 @@ prep -top pg_ingress_formal
 async2sync
 setundef -undriven -anyseq
 words: chformal -assert2assume c:*load_limit* c:*load_reserve*
+load: chformal -assert -remove c:*watch* c:*pointers* c:*pop_valid* c:*live_written* c:*no_overflow* c:*tready*
 
 [files]
 rtl/pg_pkg.sv

@@ -7,7 +7,7 @@ FORMAL_TARGETS += formal-ingress
 
 formal-ingress:
 	@mkdir -p $(INGRESS_FORMAL_DIR)
-	@echo "formal-ingress: write queue by k-induction at depth 4 (words), queue load bound by BMC at depth 16 (load)"
+	@echo "formal-ingress: write queue by k-induction at depth 4 (words), queue load bound by k-induction at depth 2 (load)"
 	@for task in words load; do \
 		TMPDIR=/tmp $(SBY) -f -d $(INGRESS_FORMAL_DIR)/$$task dv/formal/ingress/pg_ingress.sby $$task \
 			> $(INGRESS_FORMAL_DIR)/$$task.log 2>&1; \

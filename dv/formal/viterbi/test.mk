@@ -5,8 +5,8 @@ SBY ?= sby
 
 formal-viterbi:
 	@mkdir -p $(VITERBI_FORMAL_DIR)
-	@echo "formal-viterbi: pg_vit_acs path-metric spread by k-induction at depth 3, exact selection by BMC at depth 5"
-	@for task in spread exact; do \
+	@echo "formal-viterbi: pg_vit_acs spread by k-induction at depth 3 (two states), exact selection by BMC at depth 5, four-state spread by k-induction at depth 3"
+	@for task in spread exact spread4; do \
 		TMPDIR=/tmp $(SBY) -f -d $(VITERBI_FORMAL_DIR)/$$task dv/formal/viterbi/pg_vit_acs.sby $$task \
 			> $(VITERBI_FORMAL_DIR)/$$task.log 2>&1; \
 		grep -q "^PASS" $(VITERBI_FORMAL_DIR)/$$task/status \
