@@ -102,6 +102,7 @@ void apply_monitor(const LoopSettings &loop, pg::Config &config) {
     for (const std::string base : {"monitor_pulse", "lock_window", "threshold_freq", "threshold_timing",
                                    "threshold_phase", "threshold_false", "reseed_jump"})
       known |= entry.first == base || entry.first == base + "_nc";
+    for (const std::string sps : {"sps4", "sps6", "sps8"}) known |= entry.first == "reseed_jump_nc_" + sps;
     if (!known) throw TestFailure("loop file monitor setting " + entry.first + " has no register in this test");
   }
   for (const MonitorKey &map : kMonitorKeys) {
@@ -111,6 +112,10 @@ void apply_monitor(const LoopSettings &loop, pg::Config &config) {
     else if (map.reg != pg::REG_RESEED_JUMP)
       throw TestFailure("loop file has no key " + key);
   }
+
+  // these runs are at 4 samples per symbol, where the noncoherent jump has its own key
+  if (!coherent_build && loop.has("reseed_jump_nc_sps4"))
+    config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump_nc_sps4");
 
   // a zero jump would re-seed without moving the timing
   if (config.reg[pg::REG_FALSE_THRESHOLD] != 0xFFFFFFFFu && config.reseed_jump() == 0)
@@ -335,7 +340,7 @@ pg::Config false_lock_receiver(const ModeFiles &files) {
   const std::string timing = coherent_build ? "gain_timing_bt0.005_sps4" : "gain_timing_nc_bt0.005_sps4";
   pg::Config config;
   config.reg[pg::REG_CTRL] = 1 | (kRc3.slot << 1) | (loop.number("detect_mask") << 4) |
-                             (loop.number("ted_mask") << 8) | (loop.number("ped_mask") << 12) |
+                             (loop.number(build_key(loop, "ted_mask")) << 8) | (loop.number("ped_mask") << 12) |
                              (loop.number("fdd_pulse") << 16) |
                              (loop.number(coherent_build ? "bm_shift" : "bm_shift_nc") << 24);
   config.reg[pg::REG_SYMRATE] = 10000;
