@@ -15,6 +15,7 @@ words
 load
 
 [options]
+timeout 900
 words: mode prove
 words: depth 4
 load: mode prove

@@ -15,23 +15,29 @@
 # over every pairwise metric difference, the exact selection and the path
 # lemmas of pg_vit_acs_merge_formal; bitwuzla closes it, yices did not
 # finish in the runs tried
+# spread4q: as spread4, with four branches per state
 [tasks]
 spread
 exact
 spread4
+spread4q
 
 [options]
+timeout 900
 spread: mode prove
 spread: depth 3
 exact: mode bmc
 exact: depth 5
 spread4: mode prove
 spread4: depth 3
+spread4q: mode prove
+spread4q: depth 3
 
 [engines]
 spread: smtbmc yices
 exact: smtbmc yices
 spread4: smtbmc bitwuzla
+spread4q: smtbmc bitwuzla
 
 [script]
 spread: read_slang -D FORMAL --top pg_vit_acs_formal pg_vit_acs.sv pg_vit_acs_formal.sv
@@ -40,6 +46,8 @@ exact: read_slang -D FORMAL -G STATES=2 -G ENDS=1 -G BRANCHES=2 --top pg_vit_acs
 exact: prep -top pg_vit_acs_exact_formal
 spread4: read_slang -D FORMAL -G STATES=4 -G BRANCHES=2 -G MERGE_STEPS=2 -G METRIC_W=6 --top pg_vit_acs_merge_formal pg_vit_acs.sv pg_vit_acs_merge_formal.sv
 spread4: prep -top pg_vit_acs_merge_formal
+spread4q: read_slang -D FORMAL -G STATES=4 -G BRANCHES=4 -G MERGE_STEPS=2 -G METRIC_W=6 --top pg_vit_acs_merge_formal pg_vit_acs.sv pg_vit_acs_merge_formal.sv
+spread4q: prep -top pg_vit_acs_merge_formal
 async2sync
 
 [files]
