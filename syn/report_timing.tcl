@@ -6,9 +6,18 @@ set ::env(CORNERS) $corner
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Resets have no buffer tree before placement, so recovery and removal checks
-# are left out and only data pins are timed.
+# Before placement the synchronized reset is one unbuffered net that reaches
+# every flop, so its delay means nothing until the layout flow buffers it.
+# Only data pins are timed here: recovery and removal checks are left out, and
+# so are the data paths that start at the reset synchronizer (the port ready
+# signals that are held low in reset). A unit gets its reset from a port that
+# the SDC already leaves untimed.
 set sta_recovery_removal_checks_enabled 0
+set reset_sources [get_cells -quiet -hierarchical {rst_sync_n*}]
+if {[llength $reset_sources] > 0} {
+  set_false_path -from $reset_sources
+  puts "report_timing.tcl: paths from [llength $reset_sources] reset synchronizer flop(s) are not timed"
+}
 
 set summary_file $::env(TIMING_SUMMARY)
 set report_file [file join [file dirname $summary_file] timing_paths.rpt]

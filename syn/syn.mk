@@ -1,33 +1,78 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYN_CORES ?= 3
 UNIT ?= pg_front_end
-PNR_UNITS ?= pg_cpm_demod
+BUILD ?= coherent
 
-# the coherent build is timed, so COHERENT is set wherever a unit has it
-unit_params = $(shell grep -qE 'parameter\s+(bit\s+)?COHERENT\b' rtl/$(1).sv 2>/dev/null && echo COHERENT 1)
+# the coherent build is timed unless BUILD says otherwise, so COHERENT is set
+# wherever a unit has it
+syn_coherent_coherent := 1
+syn_coherent_noncoherent := 0
+ifeq ($(syn_coherent_$(BUILD)),)
+$(error BUILD must be coherent or noncoherent)
+endif
+unit_params = $(shell grep -qE 'parameter\s+(bit\s+)?COHERENT\b' rtl/$(1).sv 2>/dev/null \
+	&& echo COHERENT $(syn_coherent_$(BUILD)))
 
-# flow call: work folder, design, targets and extra settings
+# flow call: work folder, design, parameters, targets and extra settings
 orfs = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	WORK_HOME=$(1) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$(2) VERILOG_TOP_PARAMS="$(call unit_params,$(2))" $(3)
+	WORK_HOME=$(1) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$(2) VERILOG_TOP_PARAMS="$(3)" $(4)
 
 # synthesis, then setup timing at WC on the flow's own load of 1_synth.odb
 define synth_and_time
 	@mkdir -p $(1)
 	rm -f $(1)/timing_summary.txt $(1)/timing_paths.rpt
-	$(call orfs,$(1),$(2),synth)
-	$(call orfs,$(1),$(2),run RUN_SCRIPT=$(abspath syn/report_timing.tcl) \
+	$(call orfs,$(1),$(2),$(call unit_params,$(2)),synth)
+	$(call orfs,$(1),$(2),$(call unit_params,$(2)),run RUN_SCRIPT=$(abspath syn/report_timing.tcl) \
 		RUN_LOG_NAME_STEM=synth_timing TIMING_SUMMARY=$(1)/timing_summary.txt)
 	@awk -f syn/timing_summary.awk $(1)/timing_summary.txt
 endef
 
-.PHONY: synth synth-unit pnr
+syn_suffix := $(if $(filter noncoherent,$(BUILD)),-noncoherent,)
+
+.PHONY: synth synth-unit pnr pnr-report
 
 synth:
-	$(call synth_and_time,$(abspath build/syn),pg_cpm_demod)
+	$(call synth_and_time,$(abspath build/syn$(syn_suffix)),pg_cpm_demod)
 
 synth-unit:
-	$(call synth_and_time,$(abspath build/syn-$(UNIT)),$(UNIT))
+	$(call synth_and_time,$(abspath build/syn$(syn_suffix)-$(UNIT)),$(UNIT))
 
+# Layout blocks. Units up to about 40,000 cells go through whole. The larger
+# units go through their repeated sub-blocks, and a unit with a size parameter
+# also at a reduced size. A block is a module name, or a name given its own
+# top and parameters below.
+PNR_UNITS ?= pg_ingress pg_scheduler pg_egress pg_front_end pg_bmu pg_loop_filters \
+	pg_error_detectors pg_apb_regs pg_mf_lane pg_vit_acs pg_vit_best pg_vit_acs_4states \
+	pg_scheduler_4channels
+
+pg_vit_acs_4states_top := pg_vit_acs
+pg_vit_acs_4states_params := STATES 4 ENDS 4
+pg_scheduler_4channels_top := pg_scheduler
+pg_scheduler_4channels_params := NUM_CHANNELS 4
+
+pnr_top = $(if $($(1)_top),$($(1)_top),$(1))
+pnr_params = $(if $($(1)_params),$($(1)_params),$(call unit_params,$(call pnr_top,$(1))))
+pnr_dir = $(abspath build/pnr-$(1))
+
+# Each block runs the whole flow in its own folder, then both corners are timed
+# on the routed and extracted design.
+define pnr_block
+.PHONY: pnr-$(1)
+pnr-$(1):
+	@mkdir -p $(call pnr_dir,$(1))
+	$(call orfs,$(call pnr_dir,$(1)),$(call pnr_top,$(1)),$(call pnr_params,$(1)),finish \
+		DESIGN_NICKNAME=$(1)) > $(call pnr_dir,$(1))/flow.log 2>&1 \
+		|| { tail -20 $(call pnr_dir,$(1))/flow.log; exit 1; }
+	$(call orfs,$(call pnr_dir,$(1)),$(call pnr_top,$(1)),$(call pnr_params,$(1)),run \
+		DESIGN_NICKNAME=$(1) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=7_signoff_timing \
+		SIGNOFF_SUMMARY=$(call pnr_dir,$(1))/signoff_timing.txt) > /dev/null
+endef
+$(foreach block,$(PNR_UNITS),$(eval $(call pnr_block,$(block))))
+
+# a block that fails its flow still gets its line in the report
 pnr:
-	@$(foreach unit,$(PNR_UNITS),mkdir -p build/pnr-$(unit) && \
-		$(call orfs,$(abspath build/pnr-$(unit)),$(unit),) && ) true
+	-$(MAKE) -k $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) pnr-report
+
+pnr-report:
+	python3 scripts/pnr_report.py --build build $(PNR_UNITS)

@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+"""Print the layout result of each block from the flow's reports and logs.
+
+A block passes when every net is routed, the router leaves no DRC violation,
+and setup and hold slack are not negative at the WC and BC corners. A missing
+report, a missing field or a line that cannot be parsed fails the block.
+"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+CORNERS = ("WC", "BC")
+
+SUMMARY_PATTERNS = [
+    (re.compile(r"^design (\S+)$"), "design", str),
+    (re.compile(r"^period (\d+)$"), "period", int),
+    (re.compile(r"^input_ports (\d+)$"), "input_ports", int),
+    (re.compile(r"^output_ports (\d+)$"), "output_ports", int),
+    (re.compile(r"^(WC|BC) (setup_wns|setup_tns|hold_wns|hold_tns) (-?\d+(?:\.\d+)?)$"), None, float),
+    (re.compile(r"^(input|output)_(max|min)_path (-?\d+(?:\.\d+)?) (\S+)$"), None, float),
+    (re.compile(r"^(input|output)_(max|min)_path none$"), None, None),
+    (re.compile(r"^routed_nets (\d+)$"), "routed_nets", int),
+    (re.compile(r"^unrouted_nets (\d+)$"), "unrouted_nets", int),
+    (re.compile(r"^cells (\d+)$"), "cells", int),
+    (re.compile(r"^area (\d+(?:\.\d+)?)$"), "area", float),
+]
+
+REQUIRED = ["design", "period", "input_ports", "output_ports", "routed_nets",
+            "unrouted_nets", "cells", "area"] + [
+    f"{corner} {field}" for corner in CORNERS
+    for field in ("setup_wns", "setup_tns", "hold_wns", "hold_tns")] + [
+    f"{kind}_{limit}_path" for kind in ("input", "output") for limit in ("max", "min")]
+
+SDC_DELAYS = [
+    ("set_input_delay", "-max"),
+    ("set_input_delay", "-min"),
+    ("set_output_delay", "-max"),
+    ("set_output_delay", "-min"),
+]
+
+
+def parse_summary(path, errors):
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line:
+            continue
+        for pattern, key, kind in SUMMARY_PATTERNS:
+            match = pattern.match(line)
+            if not match:
+                continue
+            if key is not None:
+                values[key] = kind(match.group(1))
+            elif pattern.pattern.startswith("^(WC|BC)"):
+                values[f"{match.group(1)} {match.group(2)}"] = kind(match.group(3))
+            elif kind is None:
+                values[f"{match.group(1)}_{match.group(2)}_path"] = None
+            else:
+                values[f"{match.group(1)}_{match.group(2)}_path"] = kind(match.group(3))
+            break
+        else:
+            errors.append(f"{path.name}:{number}: unparsed line '{line}'")
+    for key in REQUIRED:
+        if key not in values:
+            errors.append(f"{path.name}: missing field '{key}'")
+    return values
+
+
+def drc_count(report, log, errors):
+    # the router's own count after its last iteration, checked against the
+    # violations written to its DRC report
+    counts = re.findall(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)", log.read_text())
+    if not counts:
+        errors.append(f"{log.name}: no final violation count")
+        return None
+    logged = int(counts[-1])
+    listed = len(re.findall(r"^\s*violation type:", report.read_text(), re.MULTILINE))
+    if listed != logged:
+        errors.append(f"{report.name}: {listed} violations listed, {logged} in the log")
+    return max(logged, listed)
+
+
+def sdc_delays(path, errors):
+    text = path.read_text()
+    for command, limit in SDC_DELAYS:
+        if not re.search(rf"^{command}\s.*{limit}\b", text, re.MULTILINE):
+            errors.append(f"{path.name}: no {command} {limit}")
+
+
+def block_result(build, block):
+    errors = []
+    root = build / f"pnr-{block}"
+    files = {
+        "summary": root / "signoff_timing.txt",
+        "drc_report": root / "reports" / PLATFORM / block / "base" / "5_route_drc.rpt",
+        "route_log": root / "logs" / PLATFORM / block / "base" / "5_2_route.log",
+        "final_log": root / "logs" / PLATFORM / block / "base" / "6_report.log",
+        "final_sdc": root / "results" / PLATFORM / block / "base" / "6_final.sdc",
+    }
+    missing = [str(path) for path in files.values() if not path.is_file()]
+    if missing:
+        return {}, None, [f"missing {path}" for path in missing]
+
+    values = parse_summary(files["summary"], errors)
+    drc = drc_count(files["drc_report"], files["route_log"], errors)
+    sdc_delays(files["final_sdc"], errors)
+    if re.search(r"^\[ERROR", files["final_log"].read_text(), re.MULTILINE):
+        errors.append(f"{files['final_log'].name}: error in the final report step")
+
+    # pass criteria
+    if values.get("unrouted_nets", 0) > 0:
+        errors.append(f"{values['unrouted_nets']} unrouted nets")
+    if values.get("routed_nets") == 0:
+        errors.append("no routed net")
+    if drc:
+        errors.append(f"{drc} DRC violations")
+    for corner in CORNERS:
+        for field in ("setup_wns", "hold_wns"):
+            slack = values.get(f"{corner} {field}")
+            if slack is not None and slack < 0:
+                errors.append(f"{corner} {field.split('_')[0]} slack {slack:.1f} ps")
+    for kind in ("input", "output"):
+        if values.get(f"{kind}_ports", 0) == 0:
+            continue
+        for limit in ("max", "min"):
+            key = f"{kind}_{limit}_path"
+            if key in values and values[key] is None:
+                errors.append(f"no {limit} {kind} delay path")
+    return values, drc, errors
+
+
+def number(value, form):
+    return "-" if value is None else format(value, form)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--build", type=Path, default=Path("build"))
+    parser.add_argument("blocks", nargs="+")
+    args = parser.parse_args()
+
+    header = ("block", "cells", "area um2", "routed/unrouted", "DRC",
+              "WC WNS/TNS", "WC hold", "BC WNS/TNS", "BC hold", "result")
+    rows = []
+    notes = []
+    failed = 0
+    for block in args.blocks:
+        values, drc, errors = block_result(args.build, block)
+        result = "FAIL" if errors else "PASS"
+        failed += bool(errors)
+        rows.append((
+            block,
+            number(values.get("cells"), "d"),
+            number(values.get("area"), ".1f"),
+            f"{number(values.get('routed_nets'), 'd')}/{number(values.get('unrouted_nets'), 'd')}",
+            number(drc, "d"),
+            f"{number(values.get('WC setup_wns'), '.1f')}/{number(values.get('WC setup_tns'), '.1f')}",
+            number(values.get("WC hold_wns"), ".1f"),
+            f"{number(values.get('BC setup_wns'), '.1f')}/{number(values.get('BC setup_tns'), '.1f')}",
+            number(values.get("BC hold_wns"), ".1f"),
+            result,
+        ))
+        notes.extend(f"{block}: {error}" for error in errors)
+
+    widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    for note in notes:
+        print(note)
+    print(f"{len(rows) - failed} of {len(rows)} blocks pass (slack in ps)")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,108 @@
+# Both corners are timed on the routed design with the parasitics that the
+# flow extracted in its final step, and with propagated clocks.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set spef [file join $::env(RESULTS_DIR) 6_final.spef]
+if {![file exists $spef]} {
+  puts stderr "pnr_timing.tcl: no extracted parasitics in $spef"
+  exit 1
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+set summary_file $::env(SIGNOFF_SUMMARY)
+set report_file [file join [file dirname $summary_file] signoff_paths.rpt]
+
+set channel [open $summary_file w]
+puts $channel "design [[ord::get_db_block] getName]"
+puts $channel [format "period %.0f" [get_property [get_clocks clk] period]]
+
+# port budgets as loaded, counted per port so that a missing one shows
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+puts $channel "input_ports [llength $inputs]"
+puts $channel "output_ports [llength $outputs]"
+
+sta::redirect_file_begin $report_file
+foreach corner $::env(CORNERS) {
+  set setup_wns [worst_slack -max -corner $corner]
+  set setup_tns [total_negative_slack -max -corner $corner]
+  set hold_wns [worst_slack -min -corner $corner]
+  set hold_tns [total_negative_slack -min -corner $corner]
+  puts $channel [format "%s setup_wns %.1f" $corner $setup_wns]
+  puts $channel [format "%s setup_tns %.1f" $corner $setup_tns]
+  puts $channel [format "%s hold_wns %.1f" $corner $hold_wns]
+  puts $channel [format "%s hold_tns %.1f" $corner $hold_tns]
+  report_checks -path_delay max -corner $corner -format full_clock_expanded \
+    -fields {slew cap fanout} -digits 1
+  report_checks -path_delay min -corner $corner -format full_clock_expanded \
+    -fields {slew cap fanout} -digits 1
+}
+
+# the worst input and output path at each limit, to show the delays are
+# applied; path ends do not outlive the next search, so each is read at once
+foreach {kind ports} [list input $inputs output $outputs] {
+  foreach {limit corner} {max WC min BC} {
+    if {$kind eq "input"} {
+      set paths [find_timing_paths -from $ports -path_delay $limit -corner $corner]
+    } else {
+      set paths [find_timing_paths -to $ports -path_delay $limit -corner $corner]
+    }
+    if {[llength $paths] == 0} {
+      puts $channel "${kind}_${limit}_path none"
+      continue
+    }
+    set path [lindex $paths 0]
+    set slack [get_property $path slack]
+    set pin [get_full_name [get_property $path [expr {$kind eq "input" ? "startpoint" : "endpoint"}]]]
+    puts $channel [format "%s_%s_path %.1f %s" $kind $limit $slack $pin]
+    if {$kind eq "input"} {
+      report_checks -path_delay $limit -corner $corner -from [get_ports $pin] \
+        -format full_clock_expanded -digits 1
+    } else {
+      report_checks -path_delay $limit -corner $corner -to [get_ports $pin] \
+        -format full_clock_expanded -digits 1
+    }
+  }
+}
+sta::redirect_file_end
+
+# signal nets with two or more terminals and no detailed-route wire
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $channel "routed_nets $routed"
+puts $channel "unrouted_nets $unrouted"
+
+# logic cells and their area, without fill, tap and other physical cells
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST CORE_ANTENNACELL}} {
+    continue
+  }
+  if {[$master isFiller] || [$master getName] eq "TAPCELL_ASAP7_75t_R"} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+puts $channel "cells $cells"
+puts $channel [format "area %.2f" $area]
+close $channel
+puts "summary in $summary_file, paths in $report_file"
