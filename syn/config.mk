@@ -36,6 +36,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # layout
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= $(or $(utilization_$(DESIGN_NICKNAME)),40)
 export PLACE_DENSITY ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1
+
+# A unit with wide configuration ports needs more die edge for its pins than
+# its cells would give. Pins sit one track apart, and these blocks get a lower
+# utilization so that their perimeter holds every pin.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+utilization_pg_scheduler = 20

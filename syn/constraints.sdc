@@ -7,11 +7,24 @@ set output_min 20
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 40 [get_clocks clk]
 
+# Every port faces a flop of a neighbouring unit on the same clock tree, so
+# the port budgets are taken from the clock arrival at a flop of this block.
+# With ideal clocks that is the clock edge. After clock tree synthesis it
+# carries the tree latency that the neighbour's flop sees as well, which would
+# otherwise be charged in full to input hold and output setup.
+set reference_args {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference_args [list -reference_pin $pin]
+    break
+  }
+}
+
 # port budgets
-set_input_delay -max $input_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min $input_min -clock clk [all_inputs -no_clocks]
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk {*}$reference_args [all_inputs -no_clocks]
+set_input_delay -min $input_min -clock clk {*}$reference_args [all_inputs -no_clocks]
+set_output_delay -max $output_max -clock clk {*}$reference_args [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$reference_args [all_outputs]
 
 # rst_n is asserted asynchronously and released through pg_reset_sync, so no
 # path from the port is timed

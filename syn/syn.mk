@@ -38,21 +38,25 @@ synth-unit:
 	$(call synth_and_time,$(abspath build/syn$(syn_suffix)-$(UNIT)),$(UNIT))
 
 # Layout blocks. Units up to about 40,000 cells go through whole. The larger
-# units go through their repeated sub-blocks, and a unit with a size parameter
-# also at a reduced size. A block is a module name, or a name given its own
-# top and parameters below.
-PNR_UNITS ?= pg_ingress pg_scheduler pg_egress pg_front_end pg_bmu pg_loop_filters \
-	pg_error_detectors pg_apb_regs pg_mf_lane pg_vit_acs pg_vit_best pg_vit_acs_4states \
-	pg_scheduler_4channels
+# units go through their repeated sub-blocks, and a sub-block with a size
+# parameter also at a reduced size. A block is a module name, or a name given
+# its own top and parameters below. Cell counts are from make synth-unit.
+#   pg_scheduler, pg_egress                  whole (16,341 and 28,407 cells)
+#   pg_ingress (58,664)                      pg_sample_fifo, pg_ingress_write_queue
+#   pg_bmu (78,185)                          pg_bmu_project, one of four
+#   pg_viterbi                               pg_vit_acs, pg_vit_best
+#   pg_error_detectors (120,170)             pg_det_project, one of ten, and
+#                                            pg_det_queue at 8 of its 16 entries
+PNR_UNITS ?= pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
+	pg_vit_acs pg_ingress_write_queue pg_det_queue_8deep
 
-pg_vit_acs_4states_top := pg_vit_acs
-pg_vit_acs_4states_params := STATES 4 ENDS 4
-pg_scheduler_4channels_top := pg_scheduler
-pg_scheduler_4channels_params := NUM_CHANNELS 4
+pg_det_queue_8deep_top := pg_det_queue
+pg_det_queue_8deep_params := WIDTH 486 DEPTH 8
 
 pnr_top = $(if $($(1)_top),$($(1)_top),$(1))
 pnr_params = $(if $($(1)_params),$($(1)_params),$(call unit_params,$(call pnr_top,$(1))))
 pnr_dir = $(abspath build/pnr-$(1))
+PNR_CORES ?= 2
 
 # Each block runs the whole flow in its own folder, then both corners are timed
 # on the routed and extracted design.
@@ -61,17 +65,19 @@ define pnr_block
 pnr-$(1):
 	@mkdir -p $(call pnr_dir,$(1))
 	$(call orfs,$(call pnr_dir,$(1)),$(call pnr_top,$(1)),$(call pnr_params,$(1)),finish \
-		DESIGN_NICKNAME=$(1)) > $(call pnr_dir,$(1))/flow.log 2>&1 \
+		DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES)) > $(call pnr_dir,$(1))/flow.log 2>&1 \
 		|| { tail -20 $(call pnr_dir,$(1))/flow.log; exit 1; }
 	$(call orfs,$(call pnr_dir,$(1)),$(call pnr_top,$(1)),$(call pnr_params,$(1)),run \
-		DESIGN_NICKNAME=$(1) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=7_signoff_timing \
+		DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=7_signoff_timing \
 		SIGNOFF_SUMMARY=$(call pnr_dir,$(1))/signoff_timing.txt) > /dev/null
 endef
 $(foreach block,$(PNR_UNITS),$(eval $(call pnr_block,$(block))))
 
 # a block that fails its flow still gets its line in the report
+PNR_JOBS ?= 3
+
 pnr:
-	-$(MAKE) -k $(addprefix pnr-,$(PNR_UNITS))
+	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) pnr-report
 
 pnr-report:
