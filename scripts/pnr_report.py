@@ -83,11 +83,26 @@ def drc_count(report, log, errors):
     return max(logged, listed)
 
 
-def sdc_delays(path, errors):
-    text = path.read_text()
+def sdc_delays(path, values, errors):
+    # every non-clock port carries both limits in the constraints of the
+    # final design
+    ports = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words or words[0] not in ("set_input_delay", "set_output_delay"):
+            continue
+        limit = "-max" if "-max" in words else "-min" if "-min" in words else None
+        match = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
+        if limit is None or match is None:
+            errors.append(f"{path.name}: unparsed line '{line.strip()}'")
+            continue
+        ports.setdefault((words[0], limit), set()).update(match.group(1).split())
     for command, limit in SDC_DELAYS:
-        if not re.search(rf"^{command}\s.*{limit}\b", text, re.MULTILINE):
-            errors.append(f"{path.name}: no {command} {limit}")
+        kind = "input" if command == "set_input_delay" else "output"
+        expected = values.get(f"{kind}_ports")
+        found = len(ports.get((command, limit), ()))
+        if expected is not None and found != expected:
+            errors.append(f"{path.name}: {command} {limit} on {found} of {expected} ports")
 
 
 def block_result(build, block):
@@ -106,7 +121,7 @@ def block_result(build, block):
 
     values = parse_summary(files["summary"], errors)
     drc = drc_count(files["drc_report"], files["route_log"], errors)
-    sdc_delays(files["final_sdc"], errors)
+    sdc_delays(files["final_sdc"], values, errors)
     if re.search(r"^\[ERROR", files["final_log"].read_text(), re.MULTILINE):
         errors.append(f"{files['final_log'].name}: error in the final report step")
 

@@ -40,6 +40,10 @@ export CORE_UTILIZATION ?= $(or $(utilization_$(DESIGN_NICKNAME)),40)
 export PLACE_DENSITY ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1
 
+# Hold is repaired after clock tree synthesis on estimated wires and not again
+# after routing, so it is repaired with a margin that routed wires cannot use up.
+export HOLD_SLACK_MARGIN = 25
+
 # A unit with wide configuration ports needs more die edge for its pins than
 # its cells would give. Pins sit one track apart, and these blocks get a lower
 # utilization so that their perimeter holds every pin.

@@ -47,8 +47,10 @@ synth-unit:
 #   pg_viterbi                               pg_vit_acs, pg_vit_best
 #   pg_error_detectors (120,170)             pg_det_project, one of ten, and
 #                                            pg_det_queue at 8 of its 16 entries
+#   pg_loop_filters (108,666)                pg_loop_gain, one of four, and
+#                                            pg_lock_monitor whole (40,004)
 PNR_UNITS ?= pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
-	pg_vit_acs pg_ingress_write_queue pg_det_queue_8deep
+	pg_vit_acs pg_ingress_write_queue pg_det_queue_8deep pg_loop_gain pg_lock_monitor
 
 pg_det_queue_8deep_top := pg_det_queue
 pg_det_queue_8deep_params := WIDTH 486 DEPTH 8
