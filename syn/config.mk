@@ -42,7 +42,7 @@ export SKIP_INCREMENTAL_REPAIR = 1
 
 # Hold is repaired after clock tree synthesis on estimated wires and not again
 # after routing, so it is repaired with a margin that routed wires cannot use up.
-export HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN = 15
 
 # A unit with wide configuration ports needs more die edge for its pins than
 # its cells would give. Pins sit one track apart, and these blocks get a lower

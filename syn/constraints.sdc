@@ -5,7 +5,12 @@ set output_max [expr {0.30 * $clk_period}]
 set output_min 20
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 40 [get_clocks clk]
+# Setup uncertainty covers cycle jitter and the skew not yet built before
+# clock tree synthesis. A hold check compares one edge with itself, so it
+# sees no jitter, and after clock tree synthesis the skew is in the
+# propagated clock, which leaves a smaller hold margin.
+set_clock_uncertainty -setup 40 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Every port faces a flop of a neighbouring unit on the same clock tree, so
 # the port budgets are taken from the clock arrival at a flop of this block.
