@@ -75,6 +75,7 @@ module pg_farrow
 
   // window sequencer
   window_t [FARROW_OUTPUTS-1:0] window_q;
+  window_t window_s1;
   logic [FARROW_OUTPUTS-1:0][POS_FRAC_W-1:0] window_mu;
   logic sequence_active_s1;
   logic [OUTPUT_W-1:0] sequence_output_s1;
@@ -149,6 +150,19 @@ module pg_farrow
     end
   end
 
+  // the window of the next output is selected a cycle ahead, so that the
+  // difference terms start from a register and not from a four-way mux
+  always_ff @(posedge clk) begin
+    if (line_capture) begin
+      window_s1.x_minus <= line_full[line_window[0]];
+      window_s1.x0      <= line_full[line_window[0]+1];
+      window_s1.x1      <= line_full[line_window[0]+2];
+      window_s1.x2      <= line_full[line_window[0]+3];
+    end else if (sequence_active_s1 && (sequence_output_s1 != OUTPUT_W'(FARROW_OUTPUTS - 1))) begin
+      window_s1 <= window_q[sequence_output_s1+1'b1];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sequence_active_s1 <= 1'b0;
@@ -197,16 +211,16 @@ module pg_farrow
   always_ff @(posedge clk) begin
     if (sequence_active_s1) begin
       i_terms_s2 <= difference_terms(
-          window_q[sequence_output_s1].x_minus.i,
-          window_q[sequence_output_s1].x0.i,
-          window_q[sequence_output_s1].x1.i,
-          window_q[sequence_output_s1].x2.i
+          window_s1.x_minus.i,
+          window_s1.x0.i,
+          window_s1.x1.i,
+          window_s1.x2.i
       );
       q_terms_s2 <= difference_terms(
-          window_q[sequence_output_s1].x_minus.q,
-          window_q[sequence_output_s1].x0.q,
-          window_q[sequence_output_s1].x1.q,
-          window_q[sequence_output_s1].x2.q
+          window_s1.x_minus.q,
+          window_s1.x0.q,
+          window_s1.x1.q,
+          window_s1.x2.q
       );
     end
   end

@@ -13,7 +13,7 @@ load_design 1_synth.odb 1_synth.sdc
 # signals that are held low in reset). A unit gets its reset from a port that
 # the SDC already leaves untimed.
 set sta_recovery_removal_checks_enabled 0
-set reset_sources [get_cells -quiet -hierarchical {rst_sync_n*}]
+set reset_sources [get_cells -quiet -hierarchical {*rst_sync_n*}]
 if {[llength $reset_sources] > 0} {
   set_false_path -from $reset_sources
   puts "report_timing.tcl: paths from [llength $reset_sources] reset synchronizer flop(s) are not timed"

@@ -49,8 +49,13 @@ synth-unit:
 #                                            pg_det_queue at 8 of its 16 entries
 #   pg_loop_filters (108,666)                pg_loop_gain, one of four, and
 #                                            pg_lock_monitor whole (40,004)
+#   pg_apb_regs (174,893)                    pg_apb_channel, one of sixteen, and
+#                                            pg_admission whole (22,438)
+#   pg_front_end (119,055), pg_mf_bank       none: pg_nco_derotator, pg_farrow and
+#                                            one pg_mf_lane are each above 40,000
 PNR_UNITS ?= pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
-	pg_vit_acs pg_ingress_write_queue pg_det_queue_8deep pg_loop_gain pg_lock_monitor
+	pg_vit_acs pg_ingress_write_queue pg_det_queue_8deep pg_loop_gain pg_lock_monitor \
+	pg_apb_channel pg_admission
 
 pg_det_queue_8deep_top := pg_det_queue
 pg_det_queue_8deep_params := WIDTH 486 DEPTH 8
