@@ -33,6 +33,9 @@ module pg_farrow
   localparam int unsigned MU_W = POS_FRAC_W + 1;
   localparam int unsigned D_PRODUCT_W = D_W + MU_W;
   localparam int unsigned H_PRODUCT_W = H_W + MU_W;
+  localparam int unsigned MU_LOW_W = 8;
+  localparam int unsigned H_PARTIAL_W = H_W + MU_W - MU_LOW_W;
+  localparam int unsigned H_JOIN_W = H_PRODUCT_W + 1;
   localparam int unsigned SCALE_W = 15;
   localparam int unsigned SCALE_PRODUCT_W = H_W + SCALE_W + 1;
   localparam logic signed [SCALE_W:0] ONE_SIXTH = 16'sd10923;
@@ -94,16 +97,20 @@ module pg_farrow
   h_value_t q_horner_s4;
   d_value_t [1:0] i_terms_s4;
   d_value_t [1:0] q_terms_s4;
-  logic signed [H_PRODUCT_W-1:0] i_product_s5;
-  logic signed [H_PRODUCT_W-1:0] q_product_s5;
+  logic signed [H_PARTIAL_W-1:0] i_product_low_s5;
+  logic signed [H_PARTIAL_W-1:0] i_product_high_s5;
+  logic signed [H_PARTIAL_W-1:0] q_product_low_s5;
+  logic signed [H_PARTIAL_W-1:0] q_product_high_s5;
   d_value_t [1:0] i_terms_s5;
   d_value_t [1:0] q_terms_s5;
   h_value_t i_horner_s6;
   h_value_t q_horner_s6;
   d_value_t i_term_s6;
   d_value_t q_term_s6;
-  logic signed [H_PRODUCT_W-1:0] i_product_s7;
-  logic signed [H_PRODUCT_W-1:0] q_product_s7;
+  logic signed [H_PARTIAL_W-1:0] i_product_low_s7;
+  logic signed [H_PARTIAL_W-1:0] i_product_high_s7;
+  logic signed [H_PARTIAL_W-1:0] q_product_low_s7;
+  logic signed [H_PARTIAL_W-1:0] q_product_high_s7;
   d_value_t i_term_s7;
   d_value_t q_term_s7;
   h_value_t i_horner_s8;
@@ -244,11 +251,18 @@ module pg_farrow
     end
   end
 
+  // horner steps 2 and 1 multiply on the two halves of mu, because a full
+  // 22 x 17 multiply misses the slow corner. The next stage joins the halves
+  // and the term in one add before the shift, which gives the same sum since
+  // the term lies above the fraction bits.
+
   // horner step 2
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      i_product_s5 <= i_horner_s4 * $signed(stage_mu[4]);
-      q_product_s5 <= q_horner_s4 * $signed(stage_mu[4]);
+      i_product_low_s5 <= H_PARTIAL_W'(i_horner_s4) * $signed({1'b0, stage_mu[4][MU_LOW_W-1:0]});
+      i_product_high_s5 <= H_PARTIAL_W'(i_horner_s4) * $signed(stage_mu[4][MU_W-1:MU_LOW_W]);
+      q_product_low_s5 <= H_PARTIAL_W'(q_horner_s4) * $signed({1'b0, stage_mu[4][MU_LOW_W-1:0]});
+      q_product_high_s5 <= H_PARTIAL_W'(q_horner_s4) * $signed(stage_mu[4][MU_W-1:MU_LOW_W]);
       i_terms_s5   <= i_terms_s4;
       q_terms_s5   <= q_terms_s4;
     end
@@ -256,8 +270,10 @@ module pg_farrow
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      i_horner_s6 <= H_W'(i_product_s5 >>> POS_FRAC_W) + H_W'($signed(i_terms_s5[1]));
-      q_horner_s6 <= H_W'(q_product_s5 >>> POS_FRAC_W) + H_W'($signed(q_terms_s5[1]));
+      i_horner_s6 <= H_W'(((H_JOIN_W'(i_product_high_s5) <<< MU_LOW_W) + H_JOIN_W'(i_product_low_s5)
+          + (H_JOIN_W'($signed(i_terms_s5[1])) <<< POS_FRAC_W)) >>> POS_FRAC_W);
+      q_horner_s6 <= H_W'(((H_JOIN_W'(q_product_high_s5) <<< MU_LOW_W) + H_JOIN_W'(q_product_low_s5)
+          + (H_JOIN_W'($signed(q_terms_s5[1])) <<< POS_FRAC_W)) >>> POS_FRAC_W);
       i_term_s6   <= i_terms_s5[0];
       q_term_s6   <= q_terms_s5[0];
     end
@@ -266,8 +282,10 @@ module pg_farrow
   // horner step 1
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
-      i_product_s7 <= i_horner_s6 * $signed(stage_mu[6]);
-      q_product_s7 <= q_horner_s6 * $signed(stage_mu[6]);
+      i_product_low_s7 <= H_PARTIAL_W'(i_horner_s6) * $signed({1'b0, stage_mu[6][MU_LOW_W-1:0]});
+      i_product_high_s7 <= H_PARTIAL_W'(i_horner_s6) * $signed(stage_mu[6][MU_W-1:MU_LOW_W]);
+      q_product_low_s7 <= H_PARTIAL_W'(q_horner_s6) * $signed({1'b0, stage_mu[6][MU_LOW_W-1:0]});
+      q_product_high_s7 <= H_PARTIAL_W'(q_horner_s6) * $signed(stage_mu[6][MU_W-1:MU_LOW_W]);
       i_term_s7    <= i_term_s6;
       q_term_s7    <= q_term_s6;
     end
@@ -275,8 +293,10 @@ module pg_farrow
 
   always_ff @(posedge clk) begin
     if (stage_valid[7]) begin
-      i_horner_s8 <= H_W'(i_product_s7 >>> POS_FRAC_W) + H_W'(i_term_s7);
-      q_horner_s8 <= H_W'(q_product_s7 >>> POS_FRAC_W) + H_W'(q_term_s7);
+      i_horner_s8 <= H_W'(((H_JOIN_W'(i_product_high_s7) <<< MU_LOW_W) + H_JOIN_W'(i_product_low_s7)
+          + (H_JOIN_W'(i_term_s7) <<< POS_FRAC_W)) >>> POS_FRAC_W);
+      q_horner_s8 <= H_W'(((H_JOIN_W'(q_product_high_s7) <<< MU_LOW_W) + H_JOIN_W'(q_product_low_s7)
+          + (H_JOIN_W'(q_term_s7) <<< POS_FRAC_W)) >>> POS_FRAC_W);
     end
   end
 
