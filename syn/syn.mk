@@ -1,33 +1,91 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYN_CORES ?= 3
 UNIT ?= pg_front_end
-PNR_UNITS ?= pg_cpm_demod
+BUILD ?= coherent
 
-# the coherent build is timed, so COHERENT is set wherever a unit has it
-unit_params = $(shell grep -qE 'parameter\s+(bit\s+)?COHERENT\b' rtl/$(1).sv 2>/dev/null && echo COHERENT 1)
+# the coherent build is timed unless BUILD says otherwise, so COHERENT is set
+# wherever a unit has it
+syn_coherent_coherent := 1
+syn_coherent_noncoherent := 0
+ifeq ($(syn_coherent_$(BUILD)),)
+$(error BUILD must be coherent or noncoherent)
+endif
+unit_params = $(shell grep -qE 'parameter\s+(bit\s+)?COHERENT\b' rtl/$(1).sv 2>/dev/null \
+	&& echo COHERENT $(syn_coherent_$(BUILD)))
 
-# flow call: work folder, design, targets and extra settings
+# flow call: work folder, design, parameters, targets and extra settings
 orfs = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	WORK_HOME=$(1) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$(2) VERILOG_TOP_PARAMS="$(call unit_params,$(2))" $(3)
+	WORK_HOME=$(1) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$(2) VERILOG_TOP_PARAMS="$(3)" $(4)
 
 # synthesis, then setup timing at WC on the flow's own load of 1_synth.odb
 define synth_and_time
 	@mkdir -p $(1)
 	rm -f $(1)/timing_summary.txt $(1)/timing_paths.rpt
-	$(call orfs,$(1),$(2),synth)
-	$(call orfs,$(1),$(2),run RUN_SCRIPT=$(abspath syn/report_timing.tcl) \
+	$(call orfs,$(1),$(2),$(call unit_params,$(2)),synth)
+	$(call orfs,$(1),$(2),$(call unit_params,$(2)),run RUN_SCRIPT=$(abspath syn/report_timing.tcl) \
 		RUN_LOG_NAME_STEM=synth_timing TIMING_SUMMARY=$(1)/timing_summary.txt)
 	@awk -f syn/timing_summary.awk $(1)/timing_summary.txt
 endef
 
-.PHONY: synth synth-unit pnr
+syn_suffix := $(if $(filter noncoherent,$(BUILD)),-noncoherent,)
+
+.PHONY: synth synth-unit pnr pnr-report
 
 synth:
-	$(call synth_and_time,$(abspath build/syn),pg_cpm_demod)
+	$(call synth_and_time,$(abspath build/syn$(syn_suffix)),pg_cpm_demod)
 
 synth-unit:
-	$(call synth_and_time,$(abspath build/syn-$(UNIT)),$(UNIT))
+	$(call synth_and_time,$(abspath build/syn$(syn_suffix)-$(UNIT)),$(UNIT))
+
+# Layout blocks. Units up to about 40,000 cells go through whole. The larger
+# units go through their repeated sub-blocks, and a sub-block with a size
+# parameter also at a reduced size. A block is a module name, or a name given
+# its own top and parameters below. Cell counts are from make synth-unit.
+#   pg_scheduler, pg_egress                  whole (16,341 and 28,407 cells)
+#   pg_ingress (58,664)                      pg_sample_fifo, pg_ingress_write_queue
+#   pg_bmu (78,185)                          pg_bmu_project, one of four
+#   pg_viterbi                               pg_vit_acs, pg_vit_best
+#   pg_error_detectors (120,170)             pg_det_project, one of ten, and
+#                                            pg_det_queue at 8 of its 16 entries
+#   pg_loop_filters (108,666)                pg_loop_gain, one of four, and
+#                                            pg_lock_monitor whole (40,004)
+#   pg_apb_regs (174,893)                    pg_apb_channel, one of sixteen, and
+#                                            pg_admission whole (22,438)
+#   pg_front_end (119,055), pg_mf_bank       none: pg_nco_derotator, pg_farrow and
+#                                            one pg_mf_lane are each above 40,000
+PNR_UNITS ?= pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
+	pg_vit_acs pg_ingress_write_queue pg_det_queue_8deep pg_loop_gain pg_lock_monitor \
+	pg_apb_channel pg_admission
+
+pg_det_queue_8deep_top := pg_det_queue
+pg_det_queue_8deep_params := WIDTH 486 DEPTH 8
+
+pnr_top = $(if $($(1)_top),$($(1)_top),$(1))
+pnr_params = $(if $($(1)_params),$($(1)_params),$(call unit_params,$(call pnr_top,$(1))))
+pnr_dir = $(abspath build/pnr-$(1))
+PNR_CORES ?= 2
+
+# Each block runs the whole flow in its own folder, then both corners are timed
+# on the routed and extracted design.
+define pnr_block
+.PHONY: pnr-$(1)
+pnr-$(1):
+	@mkdir -p $(call pnr_dir,$(1))
+	$(call orfs,$(call pnr_dir,$(1)),$(call pnr_top,$(1)),$(call pnr_params,$(1)),finish \
+		DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES)) > $(call pnr_dir,$(1))/flow.log 2>&1 \
+		|| { tail -20 $(call pnr_dir,$(1))/flow.log; exit 1; }
+	$(call orfs,$(call pnr_dir,$(1)),$(call pnr_top,$(1)),$(call pnr_params,$(1)),run \
+		DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=7_signoff_timing \
+		SIGNOFF_SUMMARY=$(call pnr_dir,$(1))/signoff_timing.txt) > /dev/null
+endef
+$(foreach block,$(PNR_UNITS),$(eval $(call pnr_block,$(block))))
+
+# a block that fails its flow still gets its line in the report
+PNR_JOBS ?= 3
 
 pnr:
-	@$(foreach unit,$(PNR_UNITS),mkdir -p build/pnr-$(unit) && \
-		$(call orfs,$(abspath build/pnr-$(unit)),$(unit),) && ) true
+	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) pnr-report
+
+pnr-report:
+	python3 scripts/pnr_report.py --build build $(PNR_UNITS)
