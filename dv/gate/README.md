@@ -88,15 +88,19 @@ cycles, 2,000 cycles for `gate-x`, channels 0 and 9 with 150 symbols each
 for `gate-sim`, 11,000 cycles after release). Times are wall-clock on one
 core, and memory is the peak resident size.
 
-| netlist | cells in unit netlists | compile | `gate-x` | `gate-sim` |
+| netlist | standard cells | compile | `gate-x` | `gate-sim` |
 |---|---|---|---|---|
-| RTL elaborated by Yosys | none | 263 s, 1.0 GB | PASS, 87 s, 0.2 GB | PASS, 6 of 6 beats, 622 s, 0.2 GB |
+| RTL elaborated by Yosys | none | 263 s, 1.0 GB | PASS, 87 s, 0.2 GB | PASS, 6 of 6 beats, 573 s, 0.2 GB |
 | mixed, seven units (RTL `pg_apb_regs`, `pg_mf_bank`, `pg_viterbi`) | 529,486 | 396 s, 6.3 GB | PASS, 398 s, 2.1 GB | PASS, 6 of 6 beats, 2,363 s, 2.1 GB |
-| mixed, nine units (RTL `pg_mf_bank`) | 758,501 | 182 to 257 s, 8.9 GB | PASS, 882 s, 3.0 GB | not finished |
-| full-size `make synth` netlist | 1,167,611 | not run | not run | not run |
+| mixed, nine units (RTL `pg_mf_bank`) | 758,501 | 182 to 257 s, 8.9 GB | PASS, 882 s, 3.0 GB | stopped between cycles 4,000 and 6,000 after 2,478 s, 3.0 GB, both first beats matched |
+| full-size `make synth` netlist | 1,138,114 | 201 s, 12.0 GB | PASS, 1,104 s, 4.4 GB | not run |
 
-The unit netlists were synthesized by `make synth-unit` from the RTL before
-the ingress flush change (commit 561eea6), so the mixed runs check the
-earlier `pg_ingress`. In every run `s_axis_tready` first rose two cycles
-after release. In every `gate-sim` run the last output beat came 8,740
-cycles after release, 754 cycles before the last input beat.
+The unit netlists and the full-size netlist were synthesized from the RTL
+before the ingress flush change (commit 561eea6), and the RTL row is from
+the RTL after it. The 73 cell types of the full-size netlist are all defined
+in the five model files. At the rate of the nine-unit run, about two cycles
+a second, `gate-sim` on the full-size netlist takes more than 1.5 hours.
+
+In every run `s_axis_tready` first rose two cycles after release. In every
+completed `gate-sim` run the last output beat came 8,740 cycles after
+release, 754 cycles before the last input beat.
