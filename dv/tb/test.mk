@@ -49,11 +49,10 @@ $(TOP_TB_DIR)/%/Vtb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard rtl/*.sv
 top-tb-bins: $(addsuffix /Vtb_top,$(addprefix $(TOP_TB_DIR)/,$(TOP_TB_BUILDS)))
 
 # every run leaves a log, and a log without a verdict counts as a failure
-test-top:
+# the harness binaries are prerequisites, so targets that share them never build them twice at once
+test-top: top-tb-bins
 	@mkdir -p $(TOP_TB_DIR)/logs
 	@rm -f $(TOP_TB_DIR)/logs/*.log
-	@$(MAKE) --no-print-directory -j 2 -f $(firstword $(MAKEFILE_LIST)) top-tb-bins || \
-		{ echo "0 passed, $(words $(TOP_TB_RUNS)) failed"; exit 1; }
 	@printf '%s\n' $(TOP_TB_RUNS) | xargs -P $(TOP_TB_JOBS) -I{} sh -c \
 		'run={}; build=$${run%%:*}; test=$${run#*:}; \
 		$(TOP_TB_DIR)/$$build/Vtb_top $$test --seed $(TOP_TB_SEED) > $(TOP_TB_DIR)/logs/$$build.$$test.log 2>&1; \

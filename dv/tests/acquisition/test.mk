@@ -7,19 +7,16 @@ KNOWN_ISSUES ?= dv/known_issues.txt
 
 TARGET_TESTS += target-acquisition
 
-.PHONY: target-acquisition acquisition-bins FORCE
+.PHONY: target-acquisition acquisition-bins
 
-# own copy of the harness, so a test-top build running at the same time is not disturbed
-$(ACQUISITION_DIR)/top/%/Vtb_top: FORCE
-	@$(MAKE) --no-print-directory -f dv/tb/test.mk $@ TOP_TB_DIR=$(ACQUISITION_DIR)/top
-
-acquisition-bins: $(ACQUISITION_DIR)/top/coherent/Vtb_top $(ACQUISITION_DIR)/top/noncoherent/Vtb_top
+# the top-level harness of test-top, built once for every target
+acquisition-bins: $(TOP_TB_DIR)/coherent/Vtb_top $(TOP_TB_DIR)/noncoherent/Vtb_top
 
 # a simulation that crashes still leaves a log, and its runs then count as misses
 $(ACQUISITION_DIR)/logs/%.log: acquisition-bins
 	@mkdir -p $(ACQUISITION_DIR)/logs
 	@build=$(word 1,$(subst ., ,$*)); part=$(word 2,$(subst ., ,$*)); \
-	$(ACQUISITION_DIR)/top/$$build/Vtb_top target_acquisition_$$part --seed 1 > $@ 2>&1 || true
+	$(TOP_TB_DIR)/$$build/Vtb_top target_acquisition_$$part --seed 1 > $@ 2>&1 || true
 
 # a build listed in the known issues may miss the count, but never the scoreboard
 target-acquisition: acquisition-bins
@@ -56,4 +53,3 @@ target-acquisition: acquisition-bins
 	echo "$$passed passed, $$failed failed"; \
 	test $$verdict -eq 0
 
-FORCE:

@@ -7,17 +7,15 @@ TARGET_TESTS += target-false-lock-rtl
 
 .PHONY: target-false-lock-rtl falselock-rtl-bins
 
-# own harness with only the quaternary group, so other groups and test-top builds are not disturbed
-falselock-rtl-bins:
-	@$(MAKE) --no-print-directory -j 2 -f dv/tb/test.mk TOP_TB_DIR=$(FALSELOCK_RTL_DIR) TOP_TB_GROUPS=quaternary \
-		$(FALSELOCK_RTL_DIR)/coherent/Vtb_top $(FALSELOCK_RTL_DIR)/noncoherent/Vtb_top
+# the top-level harness of test-top, built once for every target
+falselock-rtl-bins: $(TOP_TB_DIR)/coherent/Vtb_top $(TOP_TB_DIR)/noncoherent/Vtb_top
 
 # two simulations of ten channels at a time; the coherent figure is the criterion, the noncoherent one is reported
 target-false-lock-rtl: falselock-rtl-bins
 	@mkdir -p $(FALSELOCK_RTL_DIR)/logs
 	@rm -f $(FALSELOCK_RTL_DIR)/logs/*.log
 	@for build in coherent noncoherent; do \
-		printf '%s\n' a b | xargs -P 2 -I{} sh -c "$(FALSELOCK_RTL_DIR)/$$build/Vtb_top false_lock_rtl_{} \
+		printf '%s\n' a b | xargs -P 2 -I{} sh -c "$(TOP_TB_DIR)/$$build/Vtb_top false_lock_rtl_{} \
 			--seed $(FALSELOCK_RTL_SEED) > $(FALSELOCK_RTL_DIR)/logs/$$build.{}.log 2>&1; true"; \
 	done
 	@failed=0; \

@@ -7,9 +7,8 @@ TARGETS_MODELS := dv/tb/cpm_modulator.cpp dv/model/pg_model.cpp dv/model/pg_floa
 TARGETS_HEADERS := dv/tb/cpm_modulator.h dv/model/pg_model.h dv/model/pg_float_model.h
 TARGETS_CASES := dv/tests/cases
 TARGETS_SEED ?= 1
-TARGETS_TOP := $(TARGETS_DIR)/coherent/Vtb_top
-TARGETS_TOP_SOURCES = $(TOP_TB_SOURCES)
-TARGETS_SIM_F ?= rtl/pg_sim.f
+# the top-level harness of test-top, built once for every target
+TARGETS_TOP := $(TOP_TB_DIR)/coherent/Vtb_top
 
 .PHONY: target-detection-loss target-scurves
 
@@ -20,17 +19,6 @@ $(TARGETS_DIR)/detection_loss: dv/tests/targets/detection_loss.cpp $(TARGETS_MOD
 $(TARGETS_DIR)/scurves: dv/tests/targets/scurves.cpp $(TARGETS_MODELS) $(TARGETS_HEADERS)
 	@mkdir -p $(TARGETS_DIR)
 	$(CXX) $(TARGETS_CXXFLAGS) -o $@ dv/tests/targets/scurves.cpp $(TARGETS_MODELS)
-
-# own copy of the coherent top-level harness, so a test-top build running at the same time is not disturbed
-$(TARGETS_TOP): $(TARGETS_TOP_SOURCES) $(TOP_TB_HEADERS) \
-		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
-	@mkdir -p $(TARGETS_DIR)/coherent
-	$(VERILATOR) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=1 \
-		-f $(TARGETS_SIM_F) -Mdir $(TARGETS_DIR)/coherent -o Vtb_top \
-		-CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -DPG_TB_COHERENT=1" \
-		$(addprefix $(CURDIR)/,$(TARGETS_TOP_SOURCES)) > $(TARGETS_DIR)/coherent/build.log 2>&1 \
-		|| { tail -30 $(TARGETS_DIR)/coherent/build.log; echo "targets: coherent build failed"; exit 1; }
 
 # a failed top-level run still leaves its log, and the comparison then fails on the missing verdict
 target-detection-loss: $(TARGETS_DIR)/detection_loss $(TARGETS_TOP)
