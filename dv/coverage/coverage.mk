@@ -1,13 +1,16 @@
 COVERAGE_DIR := build/coverage
 COVERAGE_SEED ?= 1
-COVERAGE_JOBS ?= 8
+COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_BUILD_JOBS ?= $(COVERAGE_JOBS)
 COVERAGE_TARGET ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # top-level runs of both builds, taken from TOP_TB_RUNS when the target runs
-COVERAGE_TOP_RUNS ?= $(filter coherent:% noncoherent:%,$(TOP_TB_RUNS))
+# the two longest runs repeat what shorter runs already reach, and under coverage each would take
+# about twenty minutes, so they are left out of the coverage runs (they still run in test-top)
+COVERAGE_LONG_RUNS := %:noise_only %:mode_change
+COVERAGE_TOP_RUNS ?= $(filter-out $(COVERAGE_LONG_RUNS),$(filter coherent:% noncoherent:%,$(TOP_TB_RUNS)))
 COVERAGE_UNIT_RUNS := egress apb_regs
 COVERAGE_RUNS = $(addprefix top:,$(COVERAGE_TOP_RUNS)) $(addprefix unit:,$(COVERAGE_UNIT_RUNS))
 

@@ -3,7 +3,7 @@ CXX ?= g++
 
 TOP_TB_DIR := build/top
 TOP_TB_SIM_F ?= rtl/pg_sim.f
-TOP_TB_JOBS ?= 8
+TOP_TB_JOBS ?= $(JOBS)
 TOP_TB_SEED ?= 1
 KNOWN_ISSUES ?= dv/known_issues.txt
 # test groups each live in dv/tb/tests_<group>.cpp and list their runs in dv/tb/runs_<group>.mk
@@ -85,7 +85,7 @@ coverage-top-bin: $(COVERAGE_TOP_DIR)/Vtb_top
 $(COVERAGE_TOP_DIR)/Vtb_top: $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS) \
 		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv) | top-tb-sim-list
 	@mkdir -p $(COVERAGE_TOP_DIR)
-	$(VERILATOR) --cc --exe --build -j 8 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=1 \
 		--coverage-line --coverage-user \
 		-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(COVERAGE_TOP_DIR) -o Vtb_top \
