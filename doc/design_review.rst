@@ -183,13 +183,15 @@ covering test in the current tree is listed in the README.
        the phase loop absorbed the offset the probe applies.
      - medium
      - A probe of the FDD also freezes the phase loop.
-     - ``target-scurves`` FDD probe
+     - ``unit-loops`` probe cases, which check that an FDD probe holds the
+       phase and frequency loops
    * - 21
      - A commit or soft reset while a probe runs, a probe length of zero and a
        PED probe in the noncoherent build were unspecified.
      - medium
      - Each has its outcome in the interface specification.
-     - ``unit-apb-regs`` and ``unit-loops`` probe cases
+     - ``unit-loops`` ``probe_commits`` and random probes of every select
+       and of lengths from 0, ``unit-apb-regs`` soft reset
    * - 22
      - The early output of the symbol first moved by a re-seed still read one
        sample from before the jump, but its errors were judged in the next
