@@ -218,16 +218,10 @@ module pg_farrow
   always_ff @(posedge clk) begin
     if (sequence_active_s1) begin
       i_terms_s2 <= difference_terms(
-          window_s1.x_minus.i,
-          window_s1.x0.i,
-          window_s1.x1.i,
-          window_s1.x2.i
+          window_s1.x_minus.i, window_s1.x0.i, window_s1.x1.i, window_s1.x2.i
       );
       q_terms_s2 <= difference_terms(
-          window_s1.x_minus.q,
-          window_s1.x0.q,
-          window_s1.x1.q,
-          window_s1.x2.q
+          window_s1.x_minus.q, window_s1.x0.q, window_s1.x1.q, window_s1.x2.q
       );
     end
   end
@@ -263,19 +257,23 @@ module pg_farrow
       i_product_high_s5 <= H_PARTIAL_W'(i_horner_s4) * $signed(stage_mu[4][MU_W-1:MU_LOW_W]);
       q_product_low_s5 <= H_PARTIAL_W'(q_horner_s4) * $signed({1'b0, stage_mu[4][MU_LOW_W-1:0]});
       q_product_high_s5 <= H_PARTIAL_W'(q_horner_s4) * $signed(stage_mu[4][MU_W-1:MU_LOW_W]);
-      i_terms_s5   <= i_terms_s4;
-      q_terms_s5   <= q_terms_s4;
+      i_terms_s5 <= i_terms_s4;
+      q_terms_s5 <= q_terms_s4;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
       i_horner_s6 <= H_W'(((H_JOIN_W'(i_product_high_s5) <<< MU_LOW_W) + H_JOIN_W'(i_product_low_s5)
-          + (H_JOIN_W'($signed(i_terms_s5[1])) <<< POS_FRAC_W)) >>> POS_FRAC_W);
+          + (H_JOIN_W'($signed(
+          i_terms_s5[1]
+      )) <<< POS_FRAC_W)) >>> POS_FRAC_W);
       q_horner_s6 <= H_W'(((H_JOIN_W'(q_product_high_s5) <<< MU_LOW_W) + H_JOIN_W'(q_product_low_s5)
-          + (H_JOIN_W'($signed(q_terms_s5[1])) <<< POS_FRAC_W)) >>> POS_FRAC_W);
-      i_term_s6   <= i_terms_s5[0];
-      q_term_s6   <= q_terms_s5[0];
+          + (H_JOIN_W'($signed(
+          q_terms_s5[1]
+      )) <<< POS_FRAC_W)) >>> POS_FRAC_W);
+      i_term_s6 <= i_terms_s5[0];
+      q_term_s6 <= q_terms_s5[0];
     end
   end
 
