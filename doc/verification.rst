@@ -55,11 +55,11 @@ top level                        tracking BER, rates from 50 ksym/s to          
                                  backpressure, reconfiguration, refused
                                  commit, flood, twelve-channel full load, both
                                  builds
-acquisition and lock             a quarter-symbol-rate offset at 12 and 8 dB,     ``test-top``
+acquisition and lock             a quarter-symbol-rate offset at 12 and 8 dB,    ``test-top``
                                  noise only for 200,000 symbols, frequency and
                                  phase steps in tracking, offsets of 0.5 and 1.0
                                  times the symbol rate, both builds
-acquisition target               40 seeded GMSK runs in each build, twelve        ``target-acquisition``
+acquisition target               40 seeded GMSK runs in each build, twelve       ``target-acquisition``
                                  channels per simulation, bit-exact
 solo-run comparison              the input accepted for each neighbour replayed  ``test-top``
                                  into a second instance with only that channel
