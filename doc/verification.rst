@@ -56,9 +56,9 @@ top level                        tracking BER, rates from 50 ksym/s to          
                                  commit, flood, twelve-channel full load, both
                                  builds
 acquisition and lock             a quarter-symbol-rate offset at 12 and 8 dB,    ``test-top``
-                                 noise only for 200,000 symbols, frequency and
-                                 phase steps in tracking, offsets of 0.5 and 1.0
-                                 times the symbol rate, both builds
+                                 noise only for 200,000 symbols, frequency
+                                 and phase steps in tracking, offsets of 0.5
+                                 and 1.0 times the symbol rate, both builds
 acquisition target               40 seeded GMSK runs in each build, twelve       ``target-acquisition``
                                  channels per simulation, bit-exact
 solo-run comparison              the input accepted for each neighbour replayed  ``test-top``
