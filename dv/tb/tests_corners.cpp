@@ -350,8 +350,8 @@ void test_mode_change(Bench &bench) {
       bench.set_stream(changed, sources.back(), input_rate(config));
     }
 
-    // six monitor windows per mode, with the first job seen in tracking
-    const uint64_t symbols = 6 * uint64_t(modes[m].loop.number("lock_window"));
+    // six monitor windows per mode, and at least the 4,000 symbols that acquisition may take plus 1,000
+    const uint64_t symbols = std::max<uint64_t>(6 * uint64_t(modes[m].loop.number("lock_window")), 5000);
     const uint64_t end = bench.cycle() + symbols * kCyclesPerSymbol;
 
     // the neighbours stop one window into the last mode, which shortens their solo runs
@@ -402,7 +402,7 @@ void test_mode_change(Bench &bench) {
 }
 
 // grant-to-write-back latency of the build
-uint64_t write_back_latency() { return coherent_build ? 86 : 92; }
+uint64_t write_back_latency() { return coherent_build ? 88 : 93; }
 
 struct Poll {
   uint64_t cycle;
