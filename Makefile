@@ -7,7 +7,11 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 CXX ?= g++
-JOBS ?= $(shell nproc)
+ifndef JOBS
+JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable:/ { jobs = int($$2 / 2500000); \
+	print jobs < 1 ? 1 : jobs > cores ? cores : jobs }' /proc/meminfo)
+endif
+BUILD_JOBS ?= $(JOBS)
 export TMPDIR := /tmp
 
 RTL_F := rtl/pg_rtl.f
@@ -30,6 +34,9 @@ FORMAL_TARGETS := formal-scheduler formal-viterbi
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
 -include syn/syn.mk
+
+# rules over every top-level run, once all fragments have added theirs
+$(foreach rules,$(LATE_RULES),$(eval $(value $(rules))))
 
 .PHONY: help lint elab test formal coverage coefficients sine-table \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -55,7 +62,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		tcl syn/elab_check.tcl"
 	@grep -q "Found and reported 0 problems" build/elab-$*/yosys.log
 
-test: $(UNIT_TESTS) $(MODEL_TESTS) $(TARGET_TESTS) test-top
+# the top-level simulations are the longest chain, so they are started first
+test: top-tb-simulations test-top $(TARGET_TESTS) $(UNIT_TESTS) $(MODEL_TESTS)
 
 formal: $(FORMAL_TARGETS)
 

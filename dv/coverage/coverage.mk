@@ -1,18 +1,15 @@
-COVERAGE_DIR := build/coverage
-COVERAGE_SEED ?= 1
-COVERAGE_JOBS ?= $(JOBS)
-COVERAGE_BUILD_JOBS ?= $(COVERAGE_JOBS)
 COVERAGE_TARGET ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# top-level runs of both builds, taken from TOP_TB_RUNS when the target runs
-# the three longest runs repeat what shorter runs already reach, and under coverage each would take
-# a quarter of an hour or more, so they are left out of the coverage runs (they still run in test-top)
-COVERAGE_LONG_RUNS := %:noise_only %:noise_only_3rc %:mode_change
-COVERAGE_TOP_RUNS ?= $(filter-out $(COVERAGE_LONG_RUNS),$(filter coherent:% noncoherent:%,$(TOP_TB_RUNS)))
+# Every top-level simulation of both builds writes its database as it runs under test-top's rules.
+# The unit benches add the cover points that the top level does not reach.
 COVERAGE_UNIT_RUNS := egress apb_regs
-COVERAGE_RUNS = $(addprefix top:,$(COVERAGE_TOP_RUNS)) $(addprefix unit:,$(COVERAGE_UNIT_RUNS))
+COVERAGE_RUNS = $(addprefix top:,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS)) $(addprefix unit:,$(COVERAGE_UNIT_RUNS))
+COVERAGE_NAMES = $(addprefix top.,$(call top_tb_units,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS))) \
+	$(addprefix unit.,$(COVERAGE_UNIT_RUNS))
+coverage_empty :=
+coverage_space := $(coverage_empty) $(coverage_empty)
 
 COVERAGE_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user
@@ -23,22 +20,9 @@ coverage: coverage-merge
 	$(PYTHON) dv/coverage/report.py --lines $(COVERAGE_DIR)/line.info \
 		--branches $(COVERAGE_DIR)/branch.info --data $(COVERAGE_DIR)/merged.dat \
 		--exclusions $(COVERAGE_EXCLUSIONS) --target $(COVERAGE_TARGET) \
-		--plan doc/verification.rst --data-dir $(COVERAGE_DIR)/data \
+		--plan doc/verification.rst --data-dir $(COVERAGE_DATA) \
 		$(foreach run,$(COVERAGE_RUNS),--run $(run)) \
 		| tee $(COVERAGE_DIR)/report.txt
-
-# noncoherent top level, built like the coherent coverage harness of dv/tb
-COVERAGE_NONCOHERENT_DIR := $(COVERAGE_DIR)/noncoherent
-
-$(COVERAGE_NONCOHERENT_DIR)/Vtb_top: $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS) \
-		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv) | top-tb-sim-list
-	@mkdir -p $(COVERAGE_NONCOHERENT_DIR)
-	$(VERILATOR) $(COVERAGE_FLAGS) -j $(COVERAGE_BUILD_JOBS) --top-module pg_cpm_demod -GCOHERENT=0 \
-		-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(COVERAGE_NONCOHERENT_DIR) -o Vtb_top \
-		-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -DPG_TB_COHERENT=0" \
-		-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
-		$(addprefix $(CURDIR)/,$(COVERAGE_TOP_SOURCES)) > $(COVERAGE_NONCOHERENT_DIR)/build.log 2>&1 \
-		|| { tail -30 $(COVERAGE_NONCOHERENT_DIR)/build.log; echo "coverage: noncoherent build failed"; exit 1; }
 
 # unit benches that reach cover points the top level does not
 COVERAGE_UNIT_DIR := $(COVERAGE_DIR)/unit
@@ -53,7 +37,7 @@ COVERAGE_APB_REGS_SV := rtl/pg_pkg.sv rtl/pg_profile_store.sv rtl/pg_admission.s
 $(COVERAGE_UNIT_DIR)/egress/Vtb_egress: $(COVERAGE_EGRESS_SV) dv/unit/egress/tb_egress.cpp \
 		dv/coverage/coverage_dump.cpp
 	@mkdir -p $(@D)
-	$(VERILATOR) $(COVERAGE_FLAGS) -j $(COVERAGE_BUILD_JOBS) --top-module pg_egress -Mdir $(@D) \
+	$(VERILATOR) $(COVERAGE_FLAGS) -j $(BUILD_JOBS) --top-module pg_egress -Mdir $(@D) \
 		-CFLAGS "-O2" -o Vtb_egress $(COVERAGE_EGRESS_SV) \
 		$(CURDIR)/dv/unit/egress/tb_egress.cpp $(CURDIR)/dv/coverage/coverage_dump.cpp \
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "coverage: unit-egress build failed"; exit 1; }
@@ -61,44 +45,45 @@ $(COVERAGE_UNIT_DIR)/egress/Vtb_egress: $(COVERAGE_EGRESS_SV) dv/unit/egress/tb_
 $(COVERAGE_UNIT_DIR)/apb_regs/Vtb_apb_regs: $(COVERAGE_APB_REGS_SV) dv/unit/apb_regs/test_apb_regs.cpp \
 		dv/coverage/coverage_dump.cpp
 	@mkdir -p $(@D)
-	$(VERILATOR) $(COVERAGE_FLAGS) -j $(COVERAGE_BUILD_JOBS) -Wno-UNUSEDPARAM -Wno-VARHIDDEN \
+	$(VERILATOR) $(COVERAGE_FLAGS) -j $(BUILD_JOBS) -Wno-UNUSEDPARAM -Wno-VARHIDDEN \
 		--top-module tb_apb_regs -Mdir $(@D) -CFLAGS "-O2 -I$(CURDIR)/include" -o Vtb_apb_regs \
 		$(COVERAGE_APB_REGS_SV) $(CURDIR)/dv/unit/apb_regs/test_apb_regs.cpp \
 		$(CURDIR)/dv/coverage/coverage_dump.cpp \
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "coverage: unit-apb-regs build failed"; exit 1; }
 
-coverage-bins: coverage-top-bin $(COVERAGE_NONCOHERENT_DIR)/Vtb_top \
-	$(COVERAGE_UNIT_DIR)/egress/Vtb_egress $(COVERAGE_UNIT_DIR)/apb_regs/Vtb_apb_regs
+coverage-bins: top-tb-bins $(COVERAGE_UNIT_DIR)/egress/Vtb_egress $(COVERAGE_UNIT_DIR)/apb_regs/Vtb_apb_regs
 
-# a run that leaves no verdict or no database stops the target
-coverage-run: coverage-bins
-	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs
-	@mkdir -p $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs
-	@printf '%s\n' $(COVERAGE_RUNS) | xargs -P $(COVERAGE_JOBS) -I{} sh -c \
-		'run={}; name=$$(echo $$run | tr : .); data=$(COVERAGE_DIR)/data/$$name; log=$(COVERAGE_DIR)/logs/$$name.log; \
-		case $$run in \
-		top:coherent:*) PG_COVERAGE_FILE=$$data $(COVERAGE_TOP_DIR)/Vtb_top $${run##*:} \
-			--seed $(COVERAGE_SEED) > $$log 2>&1 ;; \
-		top:noncoherent:*) PG_COVERAGE_FILE=$$data $(COVERAGE_NONCOHERENT_DIR)/Vtb_top $${run##*:} \
-			--seed $(COVERAGE_SEED) > $$log 2>&1 ;; \
-		unit:egress) PG_COVERAGE_FILE=$$data $(COVERAGE_UNIT_DIR)/egress/Vtb_egress \
-			+verilator+rand+reset+2 > $$log 2>&1 ;; \
-		unit:apb_regs) PG_COVERAGE_FILE=$$data $(COVERAGE_UNIT_DIR)/apb_regs/Vtb_apb_regs \
-			+verilator+rand+reset+2 +verilator+seed+11 > $$log 2>&1 ;; \
-		esac; true'
+# unit bench runs
+$(COVERAGE_DIR)/logs/unit.egress.log: $(COVERAGE_UNIT_DIR)/egress/Vtb_egress FORCE
+	@mkdir -p $(@D) $(COVERAGE_DATA)
+	@rm -f $(COVERAGE_DATA)/unit.egress.*.dat
+	@PG_COVERAGE_FILE=$(COVERAGE_DATA)/unit.egress $< +verilator+rand+reset+2 > $@ 2>&1 || true
+
+$(COVERAGE_DIR)/logs/unit.apb_regs.log: $(COVERAGE_UNIT_DIR)/apb_regs/Vtb_apb_regs FORCE
+	@mkdir -p $(@D) $(COVERAGE_DATA)
+	@rm -f $(COVERAGE_DATA)/unit.apb_regs.*.dat
+	@PG_COVERAGE_FILE=$(COVERAGE_DATA)/unit.apb_regs $< +verilator+rand+reset+2 +verilator+seed+11 > $@ 2>&1 || true
+
+# A run that leaves no verdict or no database stops the target, and the verdicts themselves are
+# judged by test-top and the unit tests. Databases that no present run wrote are removed first,
+# because the report reads every top-level database in the folder.
+coverage-run: top-tb-simulations $(addprefix $(COVERAGE_DIR)/logs/unit.,$(addsuffix .log,$(COVERAGE_UNIT_RUNS)))
+	@find $(COVERAGE_DATA) -maxdepth 1 -name "*.dat" \
+		| { grep -vE "/($(subst $(coverage_space),|,$(subst .,\.,$(COVERAGE_NAMES))))\.[0-9]+\.([0-9]+|snapshot)\.dat$$" || true; } \
+		| xargs -r rm -f
 	@missing=0; \
-	for run in $(COVERAGE_RUNS); do \
-		name=$$(echo $$run | tr : .); log=$(COVERAGE_DIR)/logs/$$name.log; \
-		verdict=$$(grep -E "^(PASS|FAIL) |^[0-9]+ passed, [0-9]+ failed$$" $$log | tail -1); \
+	for name in $(COVERAGE_NAMES); do \
+		case $$name in top.*) log=$(TOP_TB_LOGS)/$${name#top.}.log ;; *) log=$(COVERAGE_DIR)/logs/$$name.log ;; esac; \
+		verdict=$$({ grep -E "^(PASS|FAIL) |^[0-9]+ passed, [0-9]+ failed$$" $$log || true; } | tail -1); \
 		echo "$$name: $${verdict:-no verdict}"; \
-		if [ -z "$$verdict" ] || ! ls $(COVERAGE_DIR)/data/$$name.*.dat > /dev/null 2>&1; then \
+		if [ -z "$$verdict" ] || ! ls $(COVERAGE_DATA)/$$name.*.dat > /dev/null 2>&1; then \
 			echo "coverage: run $$name left no verdict or no coverage data"; missing=$$((missing + 1)); \
 		fi; \
 	done; \
 	test $$missing -eq 0
 
 coverage-merge: coverage-run
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)/*.dat
 	$(VERILATOR_COVERAGE) --filter-type line --write-info $(COVERAGE_DIR)/line.info \
 		$(COVERAGE_DIR)/merged.dat
 	$(VERILATOR_COVERAGE) --filter-type branch --write-info $(COVERAGE_DIR)/branch.info \

@@ -2,8 +2,8 @@ VERILATOR ?= verilator
 CXX ?= g++
 
 TOP_TB_DIR := build/top
+TOP_TB_LOGS := $(TOP_TB_DIR)/logs
 TOP_TB_SIM_F ?= rtl/pg_sim.f
-TOP_TB_JOBS ?= $(JOBS)
 TOP_TB_SEED ?= 1
 KNOWN_ISSUES ?= dv/known_issues.txt
 # test groups each live in dv/tb/tests_<group>.cpp and list their runs in dv/tb/runs_<group>.mk
@@ -25,7 +25,7 @@ TOP_TB_BUILDS := coherent noncoherent
 TOP_TB_coherent_PARAM := 1
 TOP_TB_noncoherent_PARAM := 0
 
-.PHONY: test-top unit-model top-tb-bins top-tb-sim-list
+.PHONY: test-top unit-model top-tb-bins top-tb-sim-list top-tb-simulations coverage-top-bin FORCE
 
 unit-model: $(TOP_TB_DIR)/model_check
 	$(TOP_TB_DIR)/model_check
@@ -39,14 +39,113 @@ top-tb-sim-list:
 
 $(TOP_TB_DIR)/%/Vtb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv) | top-tb-sim-list
 	@mkdir -p $(TOP_TB_DIR)/$*
-	$(VERILATOR) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$*_PARAM) \
 		-f $(TOP_TB_SIM_F) -Mdir $(TOP_TB_DIR)/$* -o Vtb_top \
 		-CFLAGS "$(TOP_TB_CFLAGS) -DPG_TB_COHERENT=$(TOP_TB_$*_PARAM)" \
 		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES)) > $(TOP_TB_DIR)/$*/build.log 2>&1 \
 		|| { tail -30 $(TOP_TB_DIR)/$*/build.log; echo "test-top: $* build failed"; exit 1; }
 
-top-tb-bins: $(addsuffix /Vtb_top,$(addprefix $(TOP_TB_DIR)/,$(TOP_TB_BUILDS)))
+# Every top-level simulation runs once, on the harness with line and cover-point coverage, which
+# checks the run and writes its coverage database. The plain harness above is only built on demand.
+COVERAGE_DIR := build/coverage
+COVERAGE_DATA := $(COVERAGE_DIR)/data
+COVERAGE_TOP_SOURCES := $(TOP_TB_SOURCES) dv/coverage/coverage_dump.cpp
+COVERAGE_TOP_SV := dv/coverage/pg_coverage_dump.sv
+TOP_TB_HARNESS_coherent := $(COVERAGE_DIR)/top/Vtb_top
+TOP_TB_HARNESS_noncoherent := $(COVERAGE_DIR)/noncoherent/Vtb_top
+TOP_TB_HARNESSES := $(foreach build,$(TOP_TB_BUILDS),$(TOP_TB_HARNESS_$(build)))
+
+# The generated functions are split, because the few of 10,000 to 20,000 lines take the compiler far
+# longer than the calls cost. Fast code and the runtime are linked with link-time optimization so
+# that the assertion control query, made by every assertion twice a clock, is inlined. Slow code
+# runs once and is built at -O0.
+TOP_TB_HARNESS_FLAGS := --output-split-cfuncs 1000 \
+	-MAKEFLAGS "OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto' OPT_SLOW=-O0" -LDFLAGS "-O2 -flto=$(BUILD_JOBS)"
+
+$(TOP_TB_HARNESS_coherent): private TOP_TB_BUILD := coherent
+$(TOP_TB_HARNESS_noncoherent): private TOP_TB_BUILD := noncoherent
+
+# the file list is checked in the recipe, because an order-only step would let shorter jobs start first
+$(TOP_TB_HARNESSES): $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS) \
+		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
+	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
+		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$(TOP_TB_BUILD)_PARAM) \
+		--coverage-line --coverage-user $(TOP_TB_HARNESS_FLAGS) \
+		-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(@D) -o Vtb_top \
+		-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -DPG_TB_COHERENT=$(TOP_TB_$(TOP_TB_BUILD)_PARAM)" \
+		$(addprefix $(CURDIR)/,$(COVERAGE_TOP_SOURCES)) > $(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; echo "test-top: $(TOP_TB_BUILD) build failed"; exit 1; }
+
+top-tb-bins: $(TOP_TB_HARNESSES)
+
+coverage-top-bin: $(TOP_TB_HARNESS_coherent)
+
+# runs and simulations
+# A run build:test is one simulation with the log build.test.log, or, with TOP_TB_PARTS_<test> := N,
+# the simulations build.test.K.log for K = 1..N, joined into build.test.log. Fragments add the runs
+# of their own targets to TOP_TB_TARGET_RUNS and their longest tests to TOP_TB_FIRST.
+TOP_TB_TARGET_RUNS ?=
+TOP_TB_SHARED_FIRST ?=
+TOP_TB_FIRST += mode_change noise_only_3rc noise_only ber_3rc_h12 ber_2rc_h14 slow_channel
+TOP_TB_NUMBERS := $(shell seq 100)
+
+top_tb_test = $(lastword $(subst :, ,$(1)))
+top_tb_count = $(wordlist 1,$(1),$(TOP_TB_NUMBERS))
+top_tb_units = $(foreach run,$(1),$(if $(TOP_TB_PARTS_$(call top_tb_test,$(run))),\
+	$(addprefix $(subst :,.,$(run)).,$(call top_tb_count,$(TOP_TB_PARTS_$(call top_tb_test,$(run))))),\
+	$(subst :,.,$(run))))
+top_tb_ordered = $(foreach test,$(TOP_TB_FIRST),$(filter %:$(test),$(1))) \
+	$(filter-out $(addprefix %:,$(TOP_TB_FIRST)),$(1))
+top_tb_logs = $(addprefix $(TOP_TB_LOGS)/,$(addsuffix .log,$(subst :,.,$(1))))
+
+# one simulation
+top_tb_name = $(basename $(notdir $@))
+top_tb_build = $(word 1,$(subst ., ,$(top_tb_name)))
+top_tb_run = $(word 2,$(subst ., ,$(top_tb_name)))
+top_tb_part = $(word 3,$(subst ., ,$(top_tb_name)))
+top_tb_shared = $(TOP_TB_LOGS)/$(top_tb_build).$(top_tb_run).shared
+top_tb_arguments = $(top_tb_run) --seed $(TOP_TB_SEED) $(if $(top_tb_part),\
+	--part $(top_tb_part)/$(TOP_TB_PARTS_$(top_tb_run)) --shared-run $(top_tb_shared))
+
+# Part 1 of a test in TOP_TB_SHARED_FIRST removes the shared file first, so a part 1 that fails
+# leaves the later parts nothing to read instead of the file of an earlier run.
+define top_tb_simulate
+@mkdir -p $(@D) $(COVERAGE_DATA)
+@rm -f $(COVERAGE_DATA)/top.$(top_tb_name).*.dat \
+	$(if $(and $(filter 1,$(top_tb_part)),$(filter $(top_tb_run),$(TOP_TB_SHARED_FIRST))),$(top_tb_shared))
+@status=0; PG_COVERAGE_FILE=$(COVERAGE_DATA)/top.$(top_tb_name) $(TOP_TB_HARNESS_$(top_tb_build)) \
+	$(top_tb_arguments) > $@ 2>&1 || status=$$?; \
+	grep -qE "^(PASS|FAIL) " $@ || echo "FAIL $(top_tb_name) (no verdict, exit $$status)" >> $@
+endef
+
+$(foreach build,$(TOP_TB_BUILDS),$(eval $(TOP_TB_LOGS)/$(build).%.log: FORCE | $(TOP_TB_HARNESS_$(build)) ; \
+	$$(top_tb_simulate)))
+
+# joined parts of a split test
+# a join that fails or gives no verdict still leaves a log, with a FAIL line
+define top_tb_join
+$(call top_tb_logs,$(1)): $(call top_tb_logs,$(call top_tb_units,$(1)))
+	@status=0; $$(PYTHON) dv/tb/join_parts.py --name $(subst :,.,$(1)) $$^ > $$@ 2>&1 || status=$$$$?; \
+	grep -qE "^(PASS|FAIL) " $$@ && [ $$$$status -eq 0 ] || \
+	echo "FAIL $(subst :,.,$(1)) (parts not joined, exit $$$$status)" >> $$@
+
+$(if $(filter $(call top_tb_test,$(1)),$(TOP_TB_SHARED_FIRST)),\
+$(wordlist 2,$(words $(call top_tb_units,$(1))),$(call top_tb_logs,$(call top_tb_units,$(1)))): \
+	| $(firstword $(call top_tb_logs,$(call top_tb_units,$(1)))))
+endef
+
+# The Makefile makes these rules once every fragment has added its runs and parts, because the
+# fragments of the measured targets are read after this one.
+define top_tb_late_rules
+top-tb-simulations: $(call top_tb_logs,$(call top_tb_units,$(call top_tb_ordered,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS))))
+test-top: $(call top_tb_logs,$(call top_tb_ordered,$(TOP_TB_RUNS)))
+$(foreach run,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS),$(if $(TOP_TB_PARTS_$(call top_tb_test,$(run))),\
+	$(eval $(call top_tb_join,$(run)))))
+endef
+LATE_RULES += top_tb_late_rules
 
 # A listed known issue excuses a run only when the test ran to its end (the harness prints its
 # cycle count then, and an assertion, watchdog or budget ends it before) and none of its error
@@ -60,19 +159,11 @@ PROBE_SUM_HI|spread above|beat [0-9]+ \(data|first symbol|scoreboard errors|diff
 sent no beat
 top_tb_excusable = grep -qE "^  [0-9]+ cycles in [0-9.]+ s, [0-9]+ errors$$" $(1) && ! grep -qE "^  error @[0-9]+: .*($(TOP_TB_HARD_ERRORS))" $(1)
 
-# every run leaves a log, and a log without a verdict counts as a failure
-# the harness binaries are prerequisites, so targets that share them never build them twice at once
-test-top: top-tb-bins
-	@mkdir -p $(TOP_TB_DIR)/logs
-	@rm -f $(TOP_TB_DIR)/logs/*.log
-	@printf '%s\n' $(TOP_TB_RUNS) | xargs -P $(TOP_TB_JOBS) -I{} sh -c \
-		'run={}; build=$${run%%:*}; test=$${run#*:}; \
-		$(TOP_TB_DIR)/$$build/Vtb_top $$test --seed $(TOP_TB_SEED) > $(TOP_TB_DIR)/logs/$$build.$$test.log 2>&1; \
-		grep -qE "^(PASS|FAIL) " $(TOP_TB_DIR)/logs/$$build.$$test.log || \
-		echo "FAIL $$build.$$test (no verdict, exit $$?)" >> $(TOP_TB_DIR)/logs/$$build.$$test.log; true'
+# the logs are judged in the order of the runs, whatever order they ran in
+test-top:
 	@passed=0; failed=0; known=0; \
 	for run in $(TOP_TB_RUNS); do \
-		name=$${run%%:*}.$${run#*:}; log=$(TOP_TB_DIR)/logs/$$name.log; \
+		name=$${run%%:*}.$${run#*:}; log=$(TOP_TB_LOGS)/$$name.log; \
 		grep -v -E "^[0-9]+ passed, [0-9]+ failed$$" $$log; \
 		if grep -q "^PASS " $$log && ! grep -q "^FAIL " $$log; then passed=$$((passed + 1)); \
 		elif grep -q "^top.$$name " $(KNOWN_ISSUES) && $(call top_tb_excusable,$$log); then known=$$((known + 1)); \
@@ -84,24 +175,4 @@ test-top: top-tb-bins
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# coverage variant of the coherent build
-# the coverage insertion function is very large, so slow code is built at -O0
-COVERAGE_TOP_DIR := build/coverage/top
-COVERAGE_TOP_SOURCES := $(TOP_TB_SOURCES) dv/coverage/coverage_dump.cpp
-COVERAGE_TOP_SV := dv/coverage/pg_coverage_dump.sv
-COVERAGE_TOP_CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -DPG_TB_COHERENT=1
-
-.PHONY: coverage-top-bin
-
-coverage-top-bin: $(COVERAGE_TOP_DIR)/Vtb_top
-
-$(COVERAGE_TOP_DIR)/Vtb_top: $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS) \
-		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv) | top-tb-sim-list
-	@mkdir -p $(COVERAGE_TOP_DIR)
-	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=1 \
-		--coverage-line --coverage-user \
-		-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(COVERAGE_TOP_DIR) -o Vtb_top \
-		-CFLAGS "$(COVERAGE_TOP_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
-		$(addprefix $(CURDIR)/,$(COVERAGE_TOP_SOURCES)) > $(COVERAGE_TOP_DIR)/build.log 2>&1 \
-		|| { tail -30 $(COVERAGE_TOP_DIR)/build.log; echo "coverage: top build failed"; exit 1; }
+FORCE:

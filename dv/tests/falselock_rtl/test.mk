@@ -1,26 +1,19 @@
-FALSELOCK_RTL_DIR := build/falselock_rtl
-FALSELOCK_RTL_SEED ?= 1
 FALSELOCK_RTL_NEEDED := 19
 FALSELOCK_RTL_RUNS := coherent.a coherent.b noncoherent.a noncoherent.b
+FALSELOCK_RTL_SIMULATIONS := $(foreach build,coherent noncoherent,$(foreach part,a b,$(build):false_lock_rtl_$(part)))
+FALSELOCK_RTL_LOGS := $(call top_tb_logs,$(FALSELOCK_RTL_SIMULATIONS))
 
 TARGET_TESTS += target-false-lock-rtl
+TOP_TB_TARGET_RUNS += $(FALSELOCK_RTL_SIMULATIONS)
+TOP_TB_FIRST += false_lock_rtl_a false_lock_rtl_b
 
-.PHONY: target-false-lock-rtl falselock-rtl-bins
+.PHONY: target-false-lock-rtl
 
-# the top-level harness of test-top, built once for every target
-falselock-rtl-bins: $(TOP_TB_DIR)/coherent/Vtb_top $(TOP_TB_DIR)/noncoherent/Vtb_top
-
-# two simulations of ten channels at a time; the coherent figure is the criterion, the noncoherent one is reported
-target-false-lock-rtl: falselock-rtl-bins
-	@mkdir -p $(FALSELOCK_RTL_DIR)/logs
-	@rm -f $(FALSELOCK_RTL_DIR)/logs/*.log
-	@for build in coherent noncoherent; do \
-		printf '%s\n' a b | xargs -P 2 -I{} sh -c "$(TOP_TB_DIR)/$$build/Vtb_top false_lock_rtl_{} \
-			--seed $(FALSELOCK_RTL_SEED) > $(FALSELOCK_RTL_DIR)/logs/$$build.{}.log 2>&1; true"; \
-	done
+# simulations of ten channels each; the coherent figure is the criterion, the noncoherent one is reported
+target-false-lock-rtl: $(FALSELOCK_RTL_LOGS)
 	@failed=0; \
 	for run in $(FALSELOCK_RTL_RUNS); do \
-		build=$${run%.*}; part=$${run#*.}; log=$(FALSELOCK_RTL_DIR)/logs/$$run.log; name=$$build.false_lock_rtl_$$part; \
+		build=$${run%.*}; part=$${run#*.}; name=$$build.false_lock_rtl_$$part; log=$(TOP_TB_LOGS)/$$name.log; \
 		cat $$log; \
 		if grep -q "^PASS $$name$$" $$log; then :; \
 		elif grep -q "^top.$$name " $(KNOWN_ISSUES) && $(call top_tb_excusable,$$log); then \
@@ -30,7 +23,7 @@ target-false-lock-rtl: falselock-rtl-bins
 	for build in coherent noncoherent; do \
 		good=0; runs=0; \
 		for part in a b; do \
-			line=$$(grep -E "^  locked correctly [0-9]+ of [0-9]+ " $(FALSELOCK_RTL_DIR)/logs/$$build.$$part.log); \
+			line=$$(grep -E "^  locked correctly [0-9]+ of [0-9]+ " $(TOP_TB_LOGS)/$$build.false_lock_rtl_$$part.log); \
 			if [ -z "$$line" ]; then runs=-1; break; fi; \
 			set -- $$line; good=$$((good + $$3)); runs=$$((runs + $$5)); \
 		done; \
