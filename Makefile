@@ -38,6 +38,13 @@ FORMAL_TARGETS := formal-scheduler formal-viterbi
 # rules over every top-level run, once all fragments have added theirs
 $(foreach rules,$(LATE_RULES),$(eval $(value $(rules))))
 
+# with TIMES=file every recipe line adds its target, CPU and wall seconds to the file
+ifneq ($(TIMES),)
+SHELL := $(CURDIR)/.ci/time_recipe
+export RECIPE_TIMES ?= $(abspath $(TIMES))
+export RECIPE_TARGET = $@
+endif
+
 .PHONY: help lint elab test formal coverage coefficients sine-table \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
