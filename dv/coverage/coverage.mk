@@ -74,7 +74,7 @@ coverage-run: top-tb-simulations $(addprefix $(COVERAGE_DIR)/logs/unit.,$(addsuf
 	@missing=0; \
 	for name in $(COVERAGE_NAMES); do \
 		case $$name in top.*) log=$(TOP_TB_LOGS)/$${name#top.}.log ;; *) log=$(COVERAGE_DIR)/logs/$$name.log ;; esac; \
-		verdict=$$({ grep -E "^(PASS|FAIL) |^[0-9]+ passed, [0-9]+ failed$$" $$log || true; } | tail -1); \
+		verdict=$$({ grep -E "^(PASS|FAIL) |^[0-9]+ passed, [0-9]+ failed$$" $$log 2> /dev/null || true; } | tail -1); \
 		echo "$$name: $${verdict:-no verdict}"; \
 		if [ -z "$$verdict" ] || ! ls $(COVERAGE_DATA)/$$name.*.dat > /dev/null 2>&1; then \
 			echo "coverage: run $$name left no verdict or no coverage data"; missing=$$((missing + 1)); \
