@@ -58,8 +58,8 @@ TOP_TB_HARNESSES := $(foreach build,$(TOP_TB_BUILDS),$(TOP_TB_HARNESS_$(build)))
 
 # The generated functions are split, because the few of 10,000 to 20,000 lines take the compiler far
 # longer than the calls cost. Fast code and the runtime are linked with link-time optimization so
-# that the assertion control query, made by every assertion twice a clock, is inlined. Slow code
-# runs once and is built at -O0.
+# that the assertion control query, which every assertion makes, is inlined. Slow code runs once
+# and is built at -O0.
 TOP_TB_HARNESS_FLAGS := --output-split-cfuncs 1000 \
 	-MAKEFLAGS "OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto' OPT_SLOW=-O0" -LDFLAGS "-O2 -flto=$(BUILD_JOBS)"
 
