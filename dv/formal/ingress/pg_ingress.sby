@@ -8,8 +8,9 @@
 # a write; no push into a full queue), with the queue load bound assumed
 # load: k-induction at depth 2 of the queue load bound (eight per queued word
 # plus the staged samples of all channels) and the read-phase lemmas it needs,
-# with the other checks removed; bitwuzla closes it, yices did not finish in
-# the runs tried
+# with the other checks removed
+# bitwuzla runs both tasks, because yices did not finish load in the runs tried
+# and took about eight times the CPU time of bitwuzla on words
 [tasks]
 words
 load
@@ -22,8 +23,7 @@ load: mode prove
 load: depth 2
 
 [engines]
-words: smtbmc yices
-load: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top pg_ingress_formal pg_pkg.sv pg_ram_1rw.sv pg_ram_1r1w.sv fakeram7_256x256.sv fakeregfile_64x64.sv pg_sample_fifo.sv pg_ingress_write_queue.sv pg_ingress.sv pg_ingress_checker.sv pg_ingress_formal.sv --blackboxed-module fakeram7_256x256 --blackboxed-module fakeregfile_64x64
