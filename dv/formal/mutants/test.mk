@@ -1,7 +1,7 @@
 MUTANT_EQY_DIR := build/formal/mutants
 MUTANT_EQY_IDS := 14 23
 EQY ?= eqy
-EQY_JOBS ?= 2
+EQY_JOBS ?= $(JOBS)
 
 .PHONY: mutants-equivalence
 
