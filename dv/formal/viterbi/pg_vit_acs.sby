@@ -60,9 +60,16 @@ spread_cover: depth 14
 exact: mode bmc
 exact: depth 5
 
+# yices runs exact and the covers up to four states, where it took less CPU
+# time than bitwuzla. Bitwuzla runs the lemmas and eight_cover, because yices
+# and boolector took longer on the heaviest lemmas and yices on eight_cover.
 [engines]
-exact: smtbmc yices
-~exact: smtbmc bitwuzla
+--pycode-begin--
+if task == "exact" or (task and task.endswith("_cover") and task != "eight_cover"):
+    output("smtbmc yices")
+else:
+    output("smtbmc bitwuzla")
+--pycode-end--
 
 [script]
 --pycode-begin--

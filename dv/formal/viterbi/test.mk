@@ -1,6 +1,6 @@
 VITERBI_FORMAL_DIR := build/viterbi/formal
 VITERBI_FORMAL_SBY := dv/formal/viterbi/pg_vit_acs.sby
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(JOBS)
 SBY ?= sby
 
 .PHONY: formal-viterbi
