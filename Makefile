@@ -10,6 +10,19 @@ CXX ?= g++
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
+# unit bench builds
+BUILD_JOBS ?= $(JOBS)
+UNIT_OPT := -MAKEFLAGS "OPT_FAST=-O1" --output-groups 0
+
+# Verilator's compiles go through ccache when it is installed. A mutant copy is placed under
+# build/mutants and keeps this cache, and the base directory makes its paths match the tree's.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+endif
+
 RTL_F := rtl/pg_rtl.f
 SIM_F := rtl/pg_sim.f
 TOP := pg_cpm_demod

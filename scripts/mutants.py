@@ -5,9 +5,11 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 TABLE_FIELDS = ["id", "file", "line", "class", "old", "new", "test"]
 
@@ -159,11 +161,60 @@ def draw(arguments):
     print(f"{len(rows)} rows in {arguments.table}")
 
 
-def run_one(row, root, timeout):
+# the tracked files a unit bench reads, besides its own folder
+COPY_PATHS = ["Makefile", "include", "rtl", "dv/checkers"]
+
+
+def session_seconds(session):
+    ticks = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        # session, then own and reaped children's user and system ticks
+        if int(fields[3]) == session:
+            ticks += sum(int(value) for value in fields[11:15])
+    return ticks / os.sysconf("SC_CLK_TCK")
+
+
+# The limit is on the CPU time of the mutant's own processes, which a hang raises and the load
+# of the machine does not. The wall limit only catches a process that stops using the CPU.
+def run_limited(command, log_path, environment, cpu_limit, wall_limit):
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=environment)
+    timed_out = False
+    seconds = 0.0
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if not timed_out:
+            seconds = session_seconds(process.pid)
+            if seconds > cpu_limit or time.monotonic() - start > wall_limit:
+                timed_out = True
+                os.killpg(process.pid, signal.SIGKILL)
+        time.sleep(1)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return timed_out, process.returncode, max(seconds, usage.ru_utime + usage.ru_stime)
+
+
+def bench_folder(test):
+    return os.path.join("dv", "unit", test.removeprefix("unit-").replace("-", "_"))
+
+
+def run_one(row, root, cpu_limit, wall_limit):
     work = os.path.join(root, "build", "mutants", f"m{int(row['id']):02d}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    archive = subprocess.run(["git", "archive", "HEAD"], check=True, capture_output=True).stdout
+    paths = COPY_PATHS + [bench_folder(row["test"])]
+    archive = subprocess.run(["git", "archive", "HEAD", "--"] + paths, check=True,
+                             capture_output=True).stdout
     subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
     target = os.path.join(work, row["file"])
     with open(target) as handle:
@@ -172,34 +223,40 @@ def run_one(row, root, timeout):
     if index >= len(lines) or lines[index].strip() != row["old"]:
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return "line-gone", ""
+            return "line-gone", 0.0, ""
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    try:
-        result = subprocess.run(["make", "-C", work, row["test"]], capture_output=True, text=True,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "timeout", ""
-    log = result.stdout + result.stderr
-    with open(os.path.join(work, "mutant.log"), "w") as handle:
-        handle.write(log)
+
+    # The flags of a calling make would put the bench under its job server, or keep a failed
+    # bench building the rest with -k, so they are dropped.
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    environment["BUILD_JOBS"] = "1"
+    environment.setdefault("CCACHE_DIR", os.path.join(root, "build", "ccache"))
+    log_path = os.path.join(work, "mutant.log")
+    timed_out, returncode, seconds = run_limited(["make", "-C", work, row["test"]], log_path,
+                                                 environment, cpu_limit, wall_limit)
+    if timed_out:
+        return "timeout", seconds, ""
+    with open(log_path, errors="replace") as handle:
+        log = handle.read()
     summary = re.findall(r"^(?:\w+: )?(\d+) passed, (\d+) failed", log, re.M)
     # a target can pass one bench before it builds the one with the mutated file, so any
     # compiler or Verilator error makes a build error whatever ran before it
     compile_error = re.search(r"^%Error: Exiting due to|^\S+:\d+:\d+: (?:fatal )?error:|build failed",
                               log, re.M)
     if compile_error:
-        return "build-error", log[-400:]
+        return "build-error", seconds, log[-400:]
     if "Assertion failed" in log or "watchdog" in log.lower() or any(int(f) > 0 for _, f in summary):
-        return "killed", ""
-    if result.returncode != 0 and not summary:
-        return "build-error", log[-400:]
-    if result.returncode == 0:
-        return "survived", ""
-    return "killed", ""
+        return "killed", seconds, ""
+    if returncode != 0 and not summary:
+        return "build-error", seconds, log[-400:]
+    if returncode == 0:
+        return "survived", seconds, ""
+    return "killed", seconds, ""
 
 
 def run(arguments):
@@ -209,12 +266,13 @@ def run(arguments):
     root = os.getcwd()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [pool.submit(run_one, row, root, arguments.timeout) for row in rows]
+        futures = [pool.submit(run_one, row, root, arguments.cpu_limit, arguments.wall_limit)
+                   for row in rows]
         for row, future in zip(rows, futures):
-            outcome, detail = future.result()
+            outcome, seconds, detail = future.result()
             results.append((row, outcome))
-            print(f"mutant {row['id']:>2} {row['test']:<16} {outcome} {row['file']}:{row['line']}",
-                  flush=True)
+            print(f"mutant {row['id']:>2} {row['test']:<16} {outcome:<11} {seconds:6.1f} s CPU "
+                  f"{row['file']}:{row['line']}", flush=True)
             if detail:
                 print(detail)
     waived = {row["id"]: row["reason"] for row in read_table(arguments.waivers)}
@@ -240,8 +298,9 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=20261220)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--tests", default="")
-    run_parser.add_argument("--timeout", type=int, default=600)
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--cpu-limit", type=int, default=600)
+    run_parser.add_argument("--wall-limit", type=int, default=3600)
+    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()))
     run_parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     arguments = parser.parse_args()
     if arguments.command == "draw":

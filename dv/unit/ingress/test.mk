@@ -6,19 +6,18 @@ INGRESS_SOURCES := rtl/pg_pkg.sv rtl/macros/fakeram7_256x256.sv rtl/pg_ram_1rw.s
 INGRESS_RAM_SOURCES := rtl/macros/fakeram7_256x256.sv rtl/macros/fakeregfile_64x64.sv \
 	rtl/pg_ram_1rw.sv rtl/pg_ram_1r1w.sv dv/unit/ingress/tb_ram_case.sv \
 	dv/unit/ingress/tb_ram_wrappers.sv
-INGRESS_VERILATOR_FLAGS := -j 4 --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style
+INGRESS_VERILATOR_FLAGS := -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style $(UNIT_OPT)
 
 VERILATOR ?= verilator
-CXXFLAGS ?= -O2
 
 .PHONY: unit-ingress
 unit-ingress:
 	@mkdir -p $(INGRESS_BUILD) $(INGRESS_RAM_BUILD)
 	$(VERILATOR) --binary --timing $(INGRESS_VERILATOR_FLAGS) --top-module tb_ram_wrappers \
-		-Mdir $(INGRESS_RAM_BUILD) -CFLAGS "$(CXXFLAGS)" -o Vtb_ram_wrappers $(INGRESS_RAM_SOURCES)
+		-Mdir $(INGRESS_RAM_BUILD) -o Vtb_ram_wrappers $(INGRESS_RAM_SOURCES)
 	$(INGRESS_RAM_BUILD)/Vtb_ram_wrappers +verilator+rand+reset+2
 	$(VERILATOR) --cc --exe --build $(INGRESS_VERILATOR_FLAGS) --top-module tb_ingress \
-		-Mdir $(INGRESS_BUILD) -CFLAGS "$(CXXFLAGS)" -o Vtb_ingress $(INGRESS_SOURCES) \
+		-Mdir $(INGRESS_BUILD) -o Vtb_ingress $(INGRESS_SOURCES) \
 		dv/unit/ingress/tb_ingress.cpp
 	$(INGRESS_BUILD)/Vtb_ingress +verilator+rand+reset+2

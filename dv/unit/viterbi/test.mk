@@ -1,7 +1,6 @@
 VITERBI_UNIT_DIR := build/viterbi/unit
 VITERBI_UNIT_SEEDS := 1 2 3
 VERILATOR ?= verilator
-CXXFLAGS ?= -O2
 
 VITERBI_UNIT_RTL := rtl/pg_pkg.sv rtl/macros/fakeregfile_64x64.sv rtl/pg_ram_1r1w.sv \
 	rtl/pg_bmu_project.sv rtl/pg_bmu.sv rtl/pg_vit_acs.sv rtl/pg_vit_best.sv \
@@ -18,9 +17,9 @@ unit-viterbi:
 		dir=$(VITERBI_UNIT_DIR)/coherent$$coherent; \
 		mkdir -p $$dir; \
 		echo "build COHERENT=$$coherent"; \
-		$(VERILATOR) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+		$(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
 			-Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -GCOHERENT=$$coherent \
-			-CFLAGS "$(CXXFLAGS) -I$(CURDIR)/dv/unit/viterbi -DCOHERENT_BUILD=$$coherent" \
+			$(UNIT_OPT) -CFLAGS "-I$(CURDIR)/dv/unit/viterbi -DCOHERENT_BUILD=$$coherent" \
 			--Mdir $$dir --top-module tb_viterbi $(VITERBI_UNIT_RTL) $(VITERBI_UNIT_DV) \
 			$(addprefix $(CURDIR)/,$(VITERBI_UNIT_CPP)) -o test_viterbi > $$dir/build.log 2>&1 \
 			|| { tail -20 $$dir/build.log; exit 1; }; \
