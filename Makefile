@@ -16,6 +16,7 @@ UNIT_OPT := -MAKEFLAGS "OPT_FAST=-O1" --output-groups 0
 
 # Verilator's compiles go through ccache when it is installed. A mutant copy is placed under
 # build/mutants and keeps this cache, and the base directory makes its paths match the tree's.
+# Without the sloppiness setting ccache would not cache a compile that uses a precompiled header.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache

@@ -7,21 +7,22 @@ LOOPS_DV := dv/checkers/pg_error_detectors_checker.sv dv/checkers/pg_lock_monito
 	dv/checkers/pg_loop_filters_checker.sv \
 	dv/unit/loops/tb_loops.sv
 LOOPS_CXX := dv/unit/loops/tb_loops.cpp
+# All of this bench is compiled at -O1 rather than with UNIT_OPT, which was no faster here.
 LOOPS_VFLAGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_loops -O2 $(UNIT_OPT)
+	-Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_loops -O2 --output-groups 0
 LOOPS_SEED ?= 1
 
 .PHONY: unit-loops
 
 $(LOOPS_BUILD)/coherent/Vtb_loops: $(LOOPS_RTL) $(LOOPS_DV) $(LOOPS_CXX)
 	@mkdir -p $(LOOPS_BUILD)/coherent
-	$(VERILATOR) $(LOOPS_VFLAGS) -GCOHERENT=1 -CFLAGS "-DCOHERENT_BUILD=1" \
+	$(VERILATOR) $(LOOPS_VFLAGS) -GCOHERENT=1 -CFLAGS "-O1 -DCOHERENT_BUILD=1" \
 		--Mdir $(LOOPS_BUILD)/coherent $(LOOPS_RTL) $(LOOPS_DV) $(abspath $(LOOPS_CXX)) \
 		> $(LOOPS_BUILD)/coherent.log 2>&1 || (tail -40 $(LOOPS_BUILD)/coherent.log; exit 1)
 
 $(LOOPS_BUILD)/noncoherent/Vtb_loops: $(LOOPS_RTL) $(LOOPS_DV) $(LOOPS_CXX)
 	@mkdir -p $(LOOPS_BUILD)/noncoherent
-	$(VERILATOR) $(LOOPS_VFLAGS) -GCOHERENT=0 -CFLAGS "-DCOHERENT_BUILD=0" \
+	$(VERILATOR) $(LOOPS_VFLAGS) -GCOHERENT=0 -CFLAGS "-O1 -DCOHERENT_BUILD=0" \
 		--Mdir $(LOOPS_BUILD)/noncoherent $(LOOPS_RTL) $(LOOPS_DV) $(abspath $(LOOPS_CXX)) \
 		> $(LOOPS_BUILD)/noncoherent.log 2>&1 || (tail -40 $(LOOPS_BUILD)/noncoherent.log; exit 1)
 
