@@ -9,13 +9,13 @@ PYTHON ?= python3
 CXX ?= g++
 ifndef JOBS
 JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable:/ { jobs = int($$2 / 2500000); \
-	print jobs < 1 ? 1 : jobs > cores ? cores : jobs }' /proc/meminfo)
+	print (jobs < 1 ? 1 : (jobs > cores ? cores : jobs)) }' /proc/meminfo)
 endif
-BUILD_JOBS ?= $(JOBS)
+# compile jobs of one Verilator build, which runs beside other targets
+BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 export TMPDIR := /tmp
 
 # unit bench builds
-BUILD_JOBS ?= $(JOBS)
 UNIT_OPT := -MAKEFLAGS "OPT_FAST=-O1" --output-groups 0
 
 # Verilator's compiles go through ccache when it is installed. A mutant copy is placed under
