@@ -601,9 +601,23 @@ int main(int argc, char **argv) {
       load_channels = unsigned(std::stoul(argv[++k]));
     else if (arg == "--seed" && k + 1 < argc)
       seed = std::stoull(argv[++k]);
-    else if (arg[0] != '+')
+    else if (arg == "--shared-run" && k + 1 < argc)
+      shared_run_file = argv[++k];
+    else if (arg == "--part") {
+      unsigned index = 0, count = 0;
+      char tail = 0;
+      if (k + 1 >= argc || std::sscanf(argv[k + 1], "%u/%u%c", &index, &count, &tail) != 2 || index < 1 ||
+          index > count) {
+        std::printf("--part takes K/N with 1 <= K <= N\n0 passed, 1 failed\n");
+        return 1;
+      }
+      part_index = index;
+      part_count = count;
+      ++k;
+    } else if (arg[0] != '+')
       selected.push_back(arg);
   }
+  test_seed = seed;
 
   unsigned passed = 0, failed = 0;
   const std::string build = coherent_build ? "coherent" : "noncoherent";
@@ -615,6 +629,16 @@ int main(int argc, char **argv) {
     }
     const std::string name = build + "." + test.name;
     bool ok = false;
+    if (part_index && part_count != test.parts) {
+      if (test.parts)
+        std::printf("  %s splits into %u parts, not %u\n", test.name.c_str(), test.parts, part_count);
+      else
+        std::printf("  %s does not split into parts\n", test.name.c_str());
+      std::printf("FAIL %s\n", name.c_str());
+      ++failed;
+      continue;
+    }
+    if (part_index == 1 && !shared_run_file.empty()) std::remove(shared_run_file.c_str());
     const auto started = std::chrono::steady_clock::now();
     try {
       Bench bench(coherent_build, seed * 1000003 + std::hash<std::string>()(test.name) % 1000, test.budget, assertions);

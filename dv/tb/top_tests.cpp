@@ -12,6 +12,22 @@ namespace tb {
 
 std::string cases_dir = "dv/tests/cases";
 const bool coherent_build = PG_TB_COHERENT != 0;
+unsigned part_index = 0;
+unsigned part_count = 0;
+std::string shared_run_file;
+uint64_t test_seed = 1;
+
+std::vector<unsigned> part_share(unsigned items, unsigned first_part) {
+  std::vector<unsigned> share;
+  if (part_index == 0) {
+    for (unsigned k = 0; k < items; ++k) share.push_back(k);
+    return share;
+  }
+  if (part_index < first_part) return share;
+  const unsigned parts = part_count - first_part + 1, index = part_index - first_part;
+  for (unsigned k = index * items / parts; k < (index + 1) * items / parts; ++k) share.push_back(k);
+  return share;
+}
 
 Gmsk load_gmsk() {
   Gmsk gmsk;

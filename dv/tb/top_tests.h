@@ -13,6 +13,15 @@ namespace tb {
 extern std::string cases_dir;
 extern const bool coherent_build;
 
+// part of a split test run by this simulation, 1 to part_count, or 0 when the test runs whole
+extern unsigned part_index;
+extern unsigned part_count;
+extern std::string shared_run_file;
+extern uint64_t test_seed;
+
+// items of a test handed out to the parts from first_part to part_count, in runs of nearly equal size
+std::vector<unsigned> part_share(unsigned items, unsigned first_part = 1);
+
 struct Gmsk {
   pg::Profile profile;
   LoopSettings loop;
@@ -33,13 +42,14 @@ struct TestCase {
   std::string name;
   uint64_t budget;
   std::function<void(Bench &)> body;
+  unsigned parts = 0;
 };
 
 std::vector<TestCase> &test_registry();
 
 struct TestRegistration {
-  TestRegistration(const std::string &name, uint64_t budget, std::function<void(Bench &)> body) {
-    test_registry().push_back({name, budget, std::move(body)});
+  TestRegistration(const std::string &name, uint64_t budget, std::function<void(Bench &)> body, unsigned parts = 0) {
+    test_registry().push_back({name, budget, std::move(body), parts});
   }
 };
 
