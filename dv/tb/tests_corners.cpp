@@ -2,6 +2,7 @@
 #include <array>
 #include <cinttypes>
 #include <cstdio>
+#include <fstream>
 #include <memory>
 #include <string>
 #include <vector>
@@ -114,16 +115,50 @@ std::vector<OutputBeat> beats_of(const std::vector<OutputBeat> &all, unsigned ch
   return selected;
 }
 
+// what the solo run of one neighbour and its comparison need from the shared run
+struct Neighbour {
+  unsigned channel = 0;
+  pg::Config config;
+  uint64_t seed = 0;
+  std::vector<pg::Cplx> input;
+  std::vector<OutputBeat> beats;
+};
+
+struct SharedRun {
+  uint64_t cycles = 0;
+  std::vector<std::pair<unsigned, pg::Profile>> profiles;
+  std::vector<Neighbour> neighbours;
+};
+
+// Solo seeds are drawn in channel order from the shared bench, so every part replays the same solo runs.
+SharedRun shared_run(Bench &bench, const std::vector<unsigned> &channels, const std::vector<pg::Config> &configs,
+                     const std::vector<unsigned> &profiles) {
+  SharedRun run;
+  run.cycles = bench.cycle();
+  for (unsigned slot : profiles) run.profiles.push_back({slot, bench.profile(slot)});
+  for (size_t k = 0; k < channels.size(); ++k) {
+    Neighbour neighbour;
+    neighbour.channel = channels[k];
+    neighbour.config = configs[k];
+    neighbour.seed = bench.random()();
+    neighbour.input = bench.channel(channels[k]).log;
+    neighbour.beats = beats_of(bench.beat_record(), channels[k]);
+    run.neighbours.push_back(std::move(neighbour));
+  }
+  return run;
+}
+
 // The channel's accepted input is replayed at its own rate into a fresh instance with every other
 // channel disabled, and the whole output stream is returned.
-std::vector<OutputBeat> solo_run(Bench &shared, unsigned channel, const pg::Config &config,
-                                 const std::vector<unsigned> &profiles, uint64_t budget) {
-  const std::vector<pg::Cplx> &input = shared.channel(channel).log;
-  Bench solo(coherent_build, shared.random()(), budget);
-  for (unsigned slot : profiles) solo.load_profile(slot, shared.profile(slot));
+std::vector<OutputBeat> solo_run(Bench &shared, const Neighbour &neighbour,
+                                 const std::vector<std::pair<unsigned, pg::Profile>> &profiles, uint64_t budget) {
+  const unsigned channel = neighbour.channel;
+  const std::vector<pg::Cplx> &input = neighbour.input;
+  Bench solo(coherent_build, neighbour.seed, budget);
+  for (const auto &profile : profiles) solo.load_profile(profile.first, profile.second);
   solo.record_beats(true);
   auto replay = std::make_shared<ReplaySource>(input);
-  start_channel(solo, channel, config, replay);
+  start_channel(solo, channel, neighbour.config, replay);
   while (replay->left() > 0) solo.tick();
   solo.pause(channel);
   check_all(solo, 300000);
@@ -166,13 +201,165 @@ void compare_streams(Bench &bench, unsigned channel, const std::vector<OutputBea
   bench.note(text);
 }
 
+void solo_comparisons(Bench &bench, const SharedRun &run, const std::vector<unsigned> &items) {
+  const uint64_t budget = 2 * run.cycles + 400000;
+  for (unsigned k : items) {
+    const Neighbour &neighbour = run.neighbours[k];
+    const std::vector<OutputBeat> solo = solo_run(bench, neighbour, run.profiles, budget);
+    compare_streams(bench, neighbour.channel, neighbour.beats, solo);
+  }
+}
+
 void compare_with_solo(Bench &bench, const std::vector<unsigned> &channels, const std::vector<pg::Config> &configs,
                        const std::vector<unsigned> &profiles) {
-  const uint64_t budget = 2 * bench.cycle() + 400000;
-  for (size_t k = 0; k < channels.size(); ++k) {
-    const std::vector<OutputBeat> solo = solo_run(bench, channels[k], configs[k], profiles, budget);
-    compare_streams(bench, channels[k], beats_of(bench.beat_record(), channels[k]), solo);
+  std::vector<unsigned> items;
+  for (unsigned k = 0; k < channels.size(); ++k) items.push_back(k);
+  solo_comparisons(bench, shared_run(bench, channels, configs, profiles), items);
+}
+
+// shared-run file
+const char kSharedRunTag[8] = {'P', 'G', 'S', 'H', 'A', 'R', 'E', '1'};
+constexpr uint64_t kSharedRunEnd = 0x454E444F46525553ull;
+constexpr uint64_t kSharedRunLimit = uint64_t(1) << 28;
+
+class SharedRunWriter {
+ public:
+  explicit SharedRunWriter(const std::string &path) : out_(path, std::ios::binary | std::ios::trunc) {}
+  void put(uint64_t value) { out_.write(reinterpret_cast<const char *>(&value), sizeof value); }
+  void put(const std::string &text) {
+    put(text.size());
+    out_.write(text.data(), std::streamsize(text.size()));
   }
+  void put_raw(const void *data, size_t bytes) { out_.write(static_cast<const char *>(data), std::streamsize(bytes)); }
+  bool close() {
+    out_.close();
+    return bool(out_);
+  }
+
+ private:
+  std::ofstream out_;
+};
+
+class SharedRunReader {
+ public:
+  explicit SharedRunReader(const std::string &path) : path_(path), in_(path, std::ios::binary) {}
+  bool opened() const { return bool(in_); }
+  uint64_t take() {
+    uint64_t value = 0;
+    take_raw(&value, sizeof value);
+    return value;
+  }
+  uint64_t take_count() {
+    const uint64_t count = take();
+    if (count > kSharedRunLimit) throw TestFailure("shared-run file " + path_ + " is corrupt");
+    return count;
+  }
+  std::string take_text() {
+    std::string text(take_count(), '\0');
+    take_raw(&text[0], text.size());
+    return text;
+  }
+  void take_raw(void *data, size_t bytes) {
+    if (!in_.read(static_cast<char *>(data), std::streamsize(bytes)))
+      throw TestFailure("shared-run file " + path_ + " is short");
+  }
+  bool at_end() { return in_.peek() == std::char_traits<char>::eof(); }
+
+ private:
+  std::string path_;
+  std::ifstream in_;
+};
+
+std::string shared_run_owner(const std::string &test) {
+  return std::string(coherent_build ? "coherent." : "noncoherent.") + test + " seed " + std::to_string(test_seed);
+}
+
+// The file is written under another name and renamed, so a part that finds it finds it whole.
+void write_shared_run(Bench &bench, const std::string &test, const SharedRun &run) {
+  if (shared_run_file.empty()) throw TestFailure("part 1 of " + test + " needs --shared-run");
+  const std::string partial = shared_run_file + ".partial";
+  SharedRunWriter out(partial);
+  out.put_raw(kSharedRunTag, sizeof kSharedRunTag);
+  out.put(shared_run_owner(test));
+  out.put(run.cycles);
+  out.put(run.profiles.size());
+  for (const auto &profile : run.profiles) {
+    out.put(profile.first);
+    out.put_raw(profile.second.words.data(), sizeof profile.second.words);
+  }
+  out.put(run.neighbours.size());
+  for (const Neighbour &neighbour : run.neighbours) {
+    out.put(neighbour.channel);
+    out.put_raw(neighbour.config.reg.data(), sizeof neighbour.config.reg);
+    out.put(neighbour.seed);
+    out.put(neighbour.input.size());
+    for (const pg::Cplx &sample : neighbour.input) {
+      out.put(uint64_t(sample.i));
+      out.put(uint64_t(sample.q));
+    }
+    out.put(neighbour.beats.size());
+    for (const OutputBeat &beat : neighbour.beats) {
+      out.put(beat.cycle);
+      out.put(beat.id);
+      out.put(beat.data);
+      out.put(beat.user);
+    }
+  }
+  out.put(kSharedRunEnd);
+  if (!out.close() || std::rename(partial.c_str(), shared_run_file.c_str()) != 0)
+    throw TestFailure("cannot write shared-run file " + shared_run_file);
+  char text[200];
+  std::snprintf(text, sizeof text, "shared run of %" PRIu64 " cycles written for %zu solo runs", run.cycles,
+                run.neighbours.size());
+  bench.note(text);
+}
+
+SharedRun read_shared_run(const std::string &test, const std::vector<unsigned> &channels) {
+  if (shared_run_file.empty()) throw TestFailure("part " + std::to_string(part_index) + " of " + test +
+                                                 " needs --shared-run");
+  SharedRunReader in(shared_run_file);
+  if (!in.opened()) throw TestFailure("shared-run file " + shared_run_file + " is missing");
+  char tag[sizeof kSharedRunTag];
+  in.take_raw(tag, sizeof tag);
+  if (!std::equal(tag, tag + sizeof tag, kSharedRunTag))
+    throw TestFailure("shared-run file " + shared_run_file + " is not a shared-run file");
+  const std::string owner = in.take_text();
+  if (owner != shared_run_owner(test))
+    throw TestFailure("shared-run file " + shared_run_file + " was written for " + owner + ", not " +
+                      shared_run_owner(test));
+  SharedRun run;
+  run.cycles = in.take();
+  run.profiles.resize(in.take_count());
+  for (auto &profile : run.profiles) {
+    profile.first = unsigned(in.take());
+    in.take_raw(profile.second.words.data(), sizeof profile.second.words);
+  }
+  run.neighbours.resize(in.take_count());
+  if (run.neighbours.size() != channels.size())
+    throw TestFailure("shared-run file " + shared_run_file + " holds another set of neighbours");
+  for (size_t k = 0; k < channels.size(); ++k) {
+    Neighbour &neighbour = run.neighbours[k];
+    neighbour.channel = unsigned(in.take());
+    if (neighbour.channel != channels[k])
+      throw TestFailure("shared-run file " + shared_run_file + " holds another set of neighbours");
+    in.take_raw(neighbour.config.reg.data(), sizeof neighbour.config.reg);
+    neighbour.seed = in.take();
+    neighbour.input.resize(in.take_count());
+    for (pg::Cplx &sample : neighbour.input) {
+      sample.i = int64_t(in.take());
+      sample.q = int64_t(in.take());
+    }
+    neighbour.beats.resize(in.take_count());
+    for (OutputBeat &beat : neighbour.beats) {
+      beat.cycle = in.take();
+      beat.id = unsigned(in.take());
+      beat.data = uint32_t(in.take());
+      beat.user = in.take();
+    }
+  }
+  if (in.take() != kSharedRunEnd || !in.at_end())
+    throw TestFailure("shared-run file " + shared_run_file + " is corrupt");
+  return run;
 }
 
 // lag allowances in jobs
@@ -332,6 +519,15 @@ void test_isolation(Bench &bench, Disturbance kind) {
 void test_mode_change(Bench &bench) {
   const std::vector<Mode> modes = {load_mode("gmsk", 0), load_mode("3rc_h12", 2), load_mode("2rc_h14", 1),
                                    load_mode("gmsk", 0)};
+  const unsigned changed = 6;
+  const std::vector<unsigned> neighbours = except(12, changed);
+
+  // later parts only make their share of the solo runs
+  if (part_index > 1) {
+    solo_comparisons(bench, read_shared_run("mode_change", neighbours), part_share(unsigned(neighbours.size()), 2));
+    return;
+  }
+
   for (unsigned k = 0; k < 3; ++k) bench.load_profile(modes[k].profile, modes[k].coefficients);
   bench.record_beats(true);
   bench.set_ready_probability(0.8);
@@ -342,7 +538,6 @@ void test_mode_change(Bench &bench) {
   const double ber_limit = 2e-3;
   const size_t min_compared = 300;
 
-  const unsigned changed = 6;
   const pg::Config neighbour = mode_config(modes[0], kFullRate, 0x4000);
   for (unsigned c : except(12, changed))
     start_channel(bench, c, neighbour, modulator(bench, 0x4000, 13.0 + c % 3, 1200 + c));
@@ -413,8 +608,11 @@ void test_mode_change(Bench &bench) {
       bench.error(modes[m].name + " decisions after lock: BER above " + std::to_string(ber_limit) + " or too few");
   }
 
-  const std::vector<unsigned> neighbours = except(12, changed);
-  compare_with_solo(bench, neighbours, std::vector<pg::Config>(neighbours.size(), neighbour), {0, 1, 2});
+  const SharedRun run = shared_run(bench, neighbours, std::vector<pg::Config>(neighbours.size(), neighbour), {0, 1, 2});
+  if (part_index == 1)
+    write_shared_run(bench, "mode_change", run);
+  else
+    solo_comparisons(bench, run, part_share(unsigned(neighbours.size())));
 }
 
 // grant-to-write-back latency of the build
@@ -832,7 +1030,7 @@ const TestRegistration isolate_reconfigure_test("isolate_reconfigure", 2000000,
                                                 [](Bench &b) { test_isolation(b, Disturbance::reconfigure); });
 const TestRegistration isolate_flood_test("isolate_flood", 2000000, [](Bench &b) { test_isolation(b, Disturbance::flood); });
 const TestRegistration isolate_noise_test("isolate_noise", 2000000, [](Bench &b) { test_isolation(b, Disturbance::noise); });
-const TestRegistration mode_change_test("mode_change", 3000000, test_mode_change);
+const TestRegistration mode_change_test("mode_change", 3000000, test_mode_change, 4);
 const TestRegistration slow_channel_test("slow_channel", 3000000, test_slow_channel);
 const TestRegistration reset_neighbours_test("reset_neighbours", 2000000, test_reset_neighbours);
 const TestRegistration timing_slip_test("timing_slip", 2000000, test_timing_slip);
