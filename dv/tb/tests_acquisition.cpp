@@ -58,52 +58,95 @@ int64_t event_job(const EventWatch &watch, unsigned channel, uint32_t bits, uint
   return job < 0 ? -1 : job - 1;
 }
 
-// one channel fed noise only never reaches tracking, and re-seeds no more often than every W + 9 jobs
-// even with a false-lock threshold of zero, which re-seeds at every timing-good window
+// Four channels fed noise only never reach tracking, and re-seed no more often than every W + 9 jobs
+// even with a false-lock threshold of zero, which re-seeds at every timing-good window. Each takes a
+// quarter of the noise jobs, which shortens the simulation fourfold against a single noise channel.
+constexpr uint32_t kNoiseOnlyJobs = 200000;
+constexpr uint32_t kSymbolLimit = 128000;
+constexpr uint32_t kInputLimit = 512000;
+
 void test_noise_only(Bench &bench) {
   const Setup s = setup(bench);
-  const unsigned noisy = 3;
-  start_neighbours(bench, s.config, {0, 1, 2}, 700);
+  const std::vector<unsigned> neighbours = {0, 1, 2};
+  const std::vector<unsigned> noisy = {3, 4, 5, 6};
+  const std::vector<uint64_t> noise_seeds = {701, 711, 721, 731};
+  start_neighbours(bench, s.config, neighbours, 700);
   EventWatch watch(bench, kEventLock | kEventLoss | kEventFalseLock);
   pg::Config eager = s.config;
   eager.reg[pg::REG_FALSE_THRESHOLD] = 0;
-  start_channel(bench, noisy, eager, std::make_shared<NoiseSource>(701, 12000));
+  for (size_t k = 0; k < noisy.size(); ++k)
+    start_channel(bench, noisy[k], eager, std::make_shared<NoiseSource>(noise_seeds[k], 12000));
 
-  bool tracking = false;
-  uint32_t jobs = 0;
-  while (jobs < 200000) {
-    watch.run(1000 * kSymbolCycles);
-    tracking |= lock_state(bench, noisy) == 2;
-    jobs = read(bench, noisy, kRegJobCount);
+  // admitted load
+  char text[200];
+  uint64_t symbol_load = 0, input_load = 0;
+  for (unsigned c = 0; c < kChannels; ++c) {
+    const uint32_t active = read(bench, c, kRegActiveCtrl);
+    if (!(active & 1)) continue;
+    const uint32_t symrate = read(bench, c, kRegActiveSymrate) & 0xFFFF;
+    const uint32_t sps = read(bench, c, kRegActiveSps) & 0xFFFF;
+    symbol_load += symrate;
+    input_load += uint64_t(symrate) * sps / 4096;
   }
-  const uint32_t locks = read(bench, noisy, kRegLockCount);
-  const uint32_t reseeds = read(bench, noisy, kRegFalseCount);
+  std::snprintf(text, sizeof text, "admitted load: %" PRIu64 " ksym/s of %u, %" PRIu64 " kS/s of %u", symbol_load,
+                kSymbolLimit, input_load, kInputLimit);
+  bench.note(text);
+  if (symbol_load != 7 * uint64_t(kSymbolRate)) bench.error("not every channel was admitted");
+  if (symbol_load > kSymbolLimit || input_load > kInputLimit) bench.error("admitted load beyond the admission limits");
+
+  const uint32_t share = kNoiseOnlyJobs / uint32_t(noisy.size());
+  std::vector<bool> tracking(noisy.size(), false);
+  std::vector<uint32_t> jobs(noisy.size(), 0);
+  uint32_t fewest = 0;
+  while (fewest < share) {
+    watch.run(1000 * kSymbolCycles);
+    fewest = ~0u;
+    for (size_t k = 0; k < noisy.size(); ++k) {
+      if (lock_state(bench, noisy[k]) == 2) tracking[k] = true;
+      jobs[k] = read(bench, noisy[k], kRegJobCount);
+      fewest = std::min(fewest, jobs[k]);
+    }
+  }
+  std::vector<uint32_t> locks, reseeds;
+  for (unsigned c : noisy) {
+    locks.push_back(read(bench, c, kRegLockCount));
+    reseeds.push_back(read(bench, c, kRegFalseCount));
+  }
   check_all(bench, 400000);
 
-  char text[200];
-  std::snprintf(text, sizeof text, "noise channel: %u jobs, LOCK_COUNT %u, FALSE_COUNT %u, %u lock events", jobs,
-                locks, reseeds, watch.count(noisy, kEventLock));
-  bench.note(text);
-  if (tracking) bench.error("noise channel seen in tracking");
-  if (locks != 0 || watch.count(noisy, kEventLock) != 0) bench.error("noise channel reported lock");
-  if (reseeds > jobs / (s.window + 9) + 1) bench.error("more re-seeds than one every W + 9 jobs");
-  if (reseeds == 0) bench.error("no re-seed on noise with a false-lock threshold of zero");
+  uint64_t total = 0;
+  for (size_t k = 0; k < noisy.size(); ++k) {
+    const unsigned c = noisy[k];
+    total += jobs[k];
+    std::snprintf(text, sizeof text, "noise channel %u seed %" PRIu64 ": %u jobs, LOCK_COUNT %u, FALSE_COUNT %u, %u lock events",
+                  c, noise_seeds[k], jobs[k], locks[k], reseeds[k], watch.count(c, kEventLock));
+    bench.note(text);
+    const std::string name = "noise channel " + std::to_string(c);
+    if (tracking[k]) bench.error(name + " seen in tracking");
+    if (locks[k] != 0 || watch.count(c, kEventLock) != 0) bench.error(name + " reported lock");
+    if (reseeds[k] > jobs[k] / (s.window + 9) + 1) bench.error(name + ": more re-seeds than one every W + 9 jobs");
+    if (reseeds[k] == 0) bench.error(name + ": no re-seed on noise with a false-lock threshold of zero");
 
-  // serviced job counts lag the re-seeding job by one to three jobs
-  int64_t previous = -1, closest = -1;
-  for (const ChannelEvent &event : watch.events()) {
-    if (event.channel != noisy || !(event.bits & kEventFalseLock)) continue;
-    const int64_t spacing = int64_t(event.job) - previous;
-    if (previous >= 0 && (closest < 0 || spacing < closest)) closest = spacing;
-    if (previous >= 0 && spacing < int64_t(s.window) + 9 - 2) {
-      std::snprintf(text, sizeof text, "re-seeds by jobs %" PRId64 " and %u, closer than W + 9", previous, event.job);
-      bench.error(text);
+    // serviced job counts lag the re-seeding job by one to three jobs
+    int64_t previous = -1, closest = -1;
+    for (const ChannelEvent &event : watch.events()) {
+      if (event.channel != c || !(event.bits & kEventFalseLock)) continue;
+      const int64_t spacing = int64_t(event.job) - previous;
+      if (previous >= 0 && (closest < 0 || spacing < closest)) closest = spacing;
+      if (previous >= 0 && spacing < int64_t(s.window) + 9 - 2) {
+        std::snprintf(text, sizeof text, "%s: re-seeds by jobs %" PRId64 " and %u, closer than W + 9", name.c_str(),
+                      previous, event.job);
+        bench.error(text);
+      }
+      previous = event.job;
     }
-    previous = event.job;
+    std::snprintf(text, sizeof text, "noise channel %u: closest re-seeds %" PRId64 " jobs apart as serviced, W + 9 is %u",
+                  c, closest, s.window + 9);
+    bench.note(text);
   }
-  std::snprintf(text, sizeof text, "closest re-seeds %" PRId64 " jobs apart as serviced, W + 9 is %u", closest,
-                s.window + 9);
+  std::snprintf(text, sizeof text, "%" PRIu64 " noise jobs on %zu channels", total, noisy.size());
   bench.note(text);
+  if (total < kNoiseOnlyJobs) bench.error("fewer than 200,000 noise jobs in all");
 }
 
 // Quaternary 3RC channels with the loop file's settings, fed noise of several levels, never reach
