@@ -36,8 +36,45 @@ def mode_change(texts):
             raise JoinFailure(f"channel {channel} differs from its solo run")
 
 
+def noise_only_3rc(texts):
+    channels = 12
+    least = 200000
+    line = re.compile(r"^  channel +(\d+), noise amplitude +\d+: (\d+) jobs, STATUS reads in states 0/3/1/2: "
+                      r"\d+/\d+/\d+/(\d+), first read in tracking at job (-?\d+), first lock event by job (-?\d+), "
+                      r"LOCK_COUNT (\d+), LOSS_COUNT \d+, FALSE_COUNT \d+$", re.M)
+    seeds = re.compile(r"^  (\d+) symbols a channel, noise seeds (\d+) to (\d+)$", re.M)
+    jobs = {c: 0 for c in range(channels)}
+    reported = set()
+    first_seeds = []
+    for number, text in enumerate(texts, 1):
+        found = seeds.findall(text)
+        if len(found) != 1:
+            raise JoinFailure(f"part {number} does not give its noise seeds")
+        first_seeds.append(int(found[0][1]))
+        seen = []
+        for channel, count, tracking_reads, first_tracking, first_lock, locks in line.findall(text):
+            channel = int(channel)
+            seen.append(channel)
+            jobs[channel] = jobs.get(channel, 0) + int(count)
+            if int(tracking_reads) or int(first_tracking) >= 0 or int(first_lock) >= 0 or int(locks):
+                reported.add(channel)
+        if sorted(seen) != list(range(channels)):
+            raise JoinFailure(f"part {number} reports channels {' '.join(map(str, seen)) or 'none'}")
+    total = sum(jobs.values())
+    print(f"  {total} jobs on noise in all over {len(texts)} parts, fewest on a channel {min(jobs.values())}, "
+          f"{len(reported)} of {channels} channels reported tracking")
+    if len(set(first_seeds)) != len(first_seeds):
+        raise JoinFailure("two parts ran the same noise")
+    short = [str(c) for c in range(channels) if jobs[c] < least]
+    if short:
+        raise JoinFailure(f"channels {' '.join(short)} ran fewer than {least} jobs on noise")
+    if reported:
+        raise JoinFailure("a noise channel reported tracking")
+
+
 RULES = {
     "mode_change": (4, mode_change),
+    "noise_only_3rc": (4, noise_only_3rc),
 }
 
 

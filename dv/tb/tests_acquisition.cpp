@@ -170,19 +170,26 @@ void test_noise_only_3rc(Bench &bench) {
                 config.reg[pg::REG_FALSE_THRESHOLD], config.reg[pg::REG_RESEED_JUMP]);
   bench.note(text);
 
+  // each part runs its own noise for its share of the symbols
+  const uint64_t seed_base = 3300 + 100 * part_index;
+  const uint32_t symbols = part_index ? kNoiseSymbols / part_count : kNoiseSymbols;
+
   // uniform noise from a quarter to three times the modulator amplitude of 8192
   EventWatch watch(bench, kEventLock | kEventLoss | kEventFalseLock);
   std::vector<int> amplitudes;
   for (unsigned c = 0; c < kNoiseChannels; ++c) {
     amplitudes.push_back(2048 + int(c) * 2048);
-    start_channel(bench, c, config, std::make_shared<NoiseSource>(3300 + c, amplitudes.back()));
+    start_channel(bench, c, config, std::make_shared<NoiseSource>(seed_base + c, amplitudes.back()));
   }
+  std::snprintf(text, sizeof text, "%u symbols a channel, noise seeds %" PRIu64 " to %" PRIu64, symbols, seed_base,
+                seed_base + kNoiseChannels - 1);
+  bench.note(text);
 
   std::vector<std::array<unsigned, 4>> polls(kNoiseChannels, std::array<unsigned, 4>{});
   std::vector<uint32_t> jobs(kNoiseChannels, 0);
   std::vector<int64_t> first_tracking(kNoiseChannels, -1);
   uint32_t fewest = 0;
-  while (fewest < kNoiseSymbols) {
+  while (fewest < symbols) {
     watch.run(1000 * kSymbolCycles);
     fewest = ~0u;
     for (unsigned c = 0; c < kNoiseChannels; ++c) {
@@ -382,7 +389,7 @@ void target_part(Bench &bench, unsigned part) {
 }
 
 const TestRegistration noise_only_test("noise_only", 13500000, test_noise_only);
-const TestRegistration noise_only_3rc_test("noise_only_3rc", 60 * kNoiseSymbols + 2000000, test_noise_only_3rc);
+const TestRegistration noise_only_3rc_test("noise_only_3rc", 60 * kNoiseSymbols + 2000000, test_noise_only_3rc, 4);
 const TestRegistration phase_step_test("phase_step", 2500000, [](Bench &b) { test_step(b, false); });
 const TestRegistration frequency_step_test("frequency_step", 2500000, [](Bench &b) { test_step(b, true); });
 const TestRegistration pull_in_test("pull_in", 1800000, test_pull_in);
