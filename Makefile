@@ -52,8 +52,9 @@ FORMAL_TARGETS := formal-scheduler formal-viterbi
 # rules over every top-level run, once all fragments have added theirs
 $(foreach rules,$(LATE_RULES),$(eval $(value $(rules))))
 
-# with TIMES=file every recipe line adds its target, CPU and wall seconds to the file
-ifneq ($(TIMES),)
+# With TIMES=file every recipe line adds its target, CPU and wall seconds to the file. A mutant
+# copy has no .ci folder and inherits TIMES, so it runs untimed inside its parent's timed line.
+ifneq ($(and $(TIMES),$(wildcard .ci/time_recipe)),)
 SHELL := $(CURDIR)/.ci/time_recipe
 export RECIPE_TIMES ?= $(abspath $(TIMES))
 export RECIPE_TARGET = $@
