@@ -60,8 +60,10 @@ TOP_TB_HARNESSES := $(foreach build,$(TOP_TB_BUILDS),$(TOP_TB_HARNESS_$(build)))
 # longer than the calls cost. Fast code and the runtime are linked with link-time optimization so
 # that the assertion control query, which every assertion makes, is inlined. Slow code runs once
 # and is built at -O0.
+# every simulation waits for these two builds, so each takes all the jobs
+TOP_TB_BUILD_JOBS ?= $(JOBS)
 TOP_TB_HARNESS_FLAGS := --output-split-cfuncs 1000 \
-	-MAKEFLAGS "OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto' OPT_SLOW=-O0" -LDFLAGS "-O2 -flto=$(BUILD_JOBS)"
+	-MAKEFLAGS "OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto' OPT_SLOW=-O0" -LDFLAGS "-O2 -flto=$(TOP_TB_BUILD_JOBS)"
 
 $(TOP_TB_HARNESS_coherent): private TOP_TB_BUILD := coherent
 $(TOP_TB_HARNESS_noncoherent): private TOP_TB_BUILD := noncoherent
@@ -71,7 +73,7 @@ $(TOP_TB_HARNESSES): $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS
 		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
 	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$(TOP_TB_BUILD)_PARAM) \
 		--coverage-line --coverage-user $(TOP_TB_HARNESS_FLAGS) \
 		-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(@D) -o Vtb_top \

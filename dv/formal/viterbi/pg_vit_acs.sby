@@ -52,7 +52,9 @@ for trellis, states, steps in trellises:
 exact
 
 [options]
-timeout 300
+# A wall-clock guard only. The longest task takes under 100 s of CPU time, but on a two-core
+# machine the tasks share the cores with the simulations of the per-landing run.
+timeout 1200
 spread: mode prove
 spread: depth 3
 spread_cover: mode cover
