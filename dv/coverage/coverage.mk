@@ -2,11 +2,14 @@ COVERAGE_TARGET ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Every top-level simulation of both builds writes its database as it runs under test-top's rules.
+# Every top-level simulation on the coverage harness writes its database as it runs under test-top's
+# rules, and the longest tests run on the plain harness without one.
 # The unit benches add the cover points that the top level does not reach.
 COVERAGE_UNIT_RUNS := egress apb_regs
-COVERAGE_RUNS = $(addprefix top:,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS)) $(addprefix unit:,$(COVERAGE_UNIT_RUNS))
-COVERAGE_NAMES = $(addprefix top.,$(call top_tb_units,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS))) \
+COVERAGE_TOP_RUNS = $(foreach run,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS),\
+	$(if $(filter $(TOP_TB_PLAIN_TESTS),$(call top_tb_test,$(run))),,$(run)))
+COVERAGE_RUNS = $(addprefix top:,$(COVERAGE_TOP_RUNS)) $(addprefix unit:,$(COVERAGE_UNIT_RUNS))
+COVERAGE_NAMES = $(addprefix top.,$(call top_tb_units,$(COVERAGE_TOP_RUNS))) \
 	$(addprefix unit.,$(COVERAGE_UNIT_RUNS))
 coverage_empty :=
 coverage_space := $(coverage_empty) $(coverage_empty)

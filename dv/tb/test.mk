@@ -37,14 +37,6 @@ $(TOP_TB_DIR)/model_check: dv/tb/model_check.cpp dv/model/pg_model.cpp dv/model/
 top-tb-sim-list:
 	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
 
-$(TOP_TB_DIR)/%/Vtb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv) | top-tb-sim-list
-	@mkdir -p $(TOP_TB_DIR)/$*
-	$(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$*_PARAM) \
-		-f $(TOP_TB_SIM_F) -Mdir $(TOP_TB_DIR)/$* -o Vtb_top \
-		-CFLAGS "$(TOP_TB_CFLAGS) -DPG_TB_COHERENT=$(TOP_TB_$*_PARAM)" \
-		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES)) > $(TOP_TB_DIR)/$*/build.log 2>&1 \
-		|| { tail -30 $(TOP_TB_DIR)/$*/build.log; echo "test-top: $* build failed"; exit 1; }
 
 # Every top-level simulation runs once, on the harness with line and cover-point coverage, which
 # checks the run and writes its coverage database. The plain harness above is only built on demand.
@@ -81,7 +73,22 @@ $(TOP_TB_HARNESSES): $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS
 		$(addprefix $(CURDIR)/,$(COVERAGE_TOP_SOURCES)) > $(@D)/build.log 2>&1 \
 		|| { tail -30 $(@D)/build.log; echo "test-top: $(TOP_TB_BUILD) build failed"; exit 1; }
 
-top-tb-bins: $(TOP_TB_HARNESSES)
+# The harness without coverage runs a clock cycle in about half the time. It runs the longest
+# tests, whose coverage the shorter runs already reach.
+TOP_TB_PLAIN_HARNESSES := $(foreach build,$(TOP_TB_BUILDS),$(TOP_TB_DIR)/$(build)/Vtb_top)
+TOP_TB_PLAIN_TESTS += mode_change noise_only noise_only_3rc
+
+$(TOP_TB_DIR)/%/Vtb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
+	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
+	@mkdir -p $(TOP_TB_DIR)/$*
+	$(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
+		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$*_PARAM) \
+		$(TOP_TB_HARNESS_FLAGS) -f $(TOP_TB_SIM_F) -Mdir $(TOP_TB_DIR)/$* -o Vtb_top \
+		-CFLAGS "$(TOP_TB_CFLAGS) -DPG_TB_COHERENT=$(TOP_TB_$*_PARAM)" \
+		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES)) > $(TOP_TB_DIR)/$*/build.log 2>&1 \
+		|| { tail -30 $(TOP_TB_DIR)/$*/build.log; echo "test-top: $* build failed"; exit 1; }
+
+top-tb-bins: $(TOP_TB_HARNESSES) $(TOP_TB_PLAIN_HARNESSES)
 
 coverage-top-bin: $(TOP_TB_HARNESS_coherent)
 
@@ -109,6 +116,8 @@ top_tb_build = $(word 1,$(subst ., ,$(top_tb_name)))
 top_tb_run = $(word 2,$(subst ., ,$(top_tb_name)))
 top_tb_part = $(word 3,$(subst ., ,$(top_tb_name)))
 top_tb_shared = $(TOP_TB_LOGS)/$(top_tb_build).$(top_tb_run).shared
+top_tb_plain = $(filter $(TOP_TB_PLAIN_TESTS),$(top_tb_run))
+top_tb_harness = $(if $(top_tb_plain),$(TOP_TB_DIR)/$(top_tb_build)/Vtb_top,$(TOP_TB_HARNESS_$(top_tb_build)))
 top_tb_arguments = $(top_tb_run) --seed $(TOP_TB_SEED) $(if $(top_tb_part),\
 	--part $(top_tb_part)/$(TOP_TB_PARTS_$(top_tb_run)) --shared-run $(top_tb_shared))
 
@@ -118,13 +127,13 @@ define top_tb_simulate
 @mkdir -p $(@D) $(COVERAGE_DATA)
 @rm -f $(COVERAGE_DATA)/top.$(top_tb_name).*.dat \
 	$(if $(and $(filter 1,$(top_tb_part)),$(filter $(top_tb_run),$(TOP_TB_SHARED_FIRST))),$(top_tb_shared))
-@status=0; PG_COVERAGE_FILE=$(COVERAGE_DATA)/top.$(top_tb_name) $(TOP_TB_HARNESS_$(top_tb_build)) \
+@status=0; $(if $(top_tb_plain),,PG_COVERAGE_FILE=$(COVERAGE_DATA)/top.$(top_tb_name)) $(top_tb_harness) \
 	$(top_tb_arguments) > $@ 2>&1 || status=$$?; \
 	grep -qE "^(PASS|FAIL) " $@ || echo "FAIL $(top_tb_name) (no verdict, exit $$status)" >> $@
 endef
 
-$(foreach build,$(TOP_TB_BUILDS),$(eval $(TOP_TB_LOGS)/$(build).%.log: FORCE | $(TOP_TB_HARNESS_$(build)) ; \
-	$$(top_tb_simulate)))
+$(foreach build,$(TOP_TB_BUILDS),$(eval $(TOP_TB_LOGS)/$(build).%.log: FORCE | $(TOP_TB_HARNESS_$(build)) \
+	$(TOP_TB_DIR)/$(build)/Vtb_top ; $$(top_tb_simulate)))
 
 # joined parts of a split test
 # a join that fails or gives no verdict still leaves a log, with a FAIL line

@@ -8,6 +8,7 @@ KNOWN_ISSUES ?= dv/known_issues.txt
 TARGET_TESTS += target-acquisition
 TOP_TB_TARGET_RUNS += $(ACQUISITION_RUNS)
 TOP_TB_FIRST += $(addprefix target_acquisition_,$(ACQUISITION_PARTS))
+TOP_TB_PLAIN_TESTS += target_acquisition_%
 
 .PHONY: target-acquisition
 

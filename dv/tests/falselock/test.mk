@@ -18,7 +18,7 @@ target-false-lock: $(FALSELOCK_DIR)/false_lock
 
 # own copy of the coherent harness, so a test-top build running at the same time is not disturbed
 $(FALSELOCK_DIR)/top/coherent/Vtb_top: FORCE
-	@$(MAKE) --no-print-directory -f dv/tb/test.mk $@ TOP_TB_DIR=$(FALSELOCK_DIR)/top BUILD_JOBS=$(BUILD_JOBS)
+	@$(MAKE) --no-print-directory -f dv/tb/test.mk $@ TOP_TB_DIR=$(FALSELOCK_DIR)/top JOBS=$(JOBS)
 
 falselock-probe: $(FALSELOCK_DIR)/top/coherent/Vtb_top
 	$(FALSELOCK_DIR)/top/coherent/Vtb_top probe_false_crossing --seed $(FALSELOCK_SEED)

@@ -6,6 +6,7 @@ FALSELOCK_RTL_LOGS := $(call top_tb_logs,$(FALSELOCK_RTL_SIMULATIONS))
 TARGET_TESTS += target-false-lock-rtl
 TOP_TB_TARGET_RUNS += $(FALSELOCK_RTL_SIMULATIONS)
 TOP_TB_FIRST += false_lock_rtl_a false_lock_rtl_b
+TOP_TB_PLAIN_TESTS += false_lock_rtl_%
 
 .PHONY: target-false-lock-rtl
 
