@@ -65,14 +65,15 @@ top level                        tracking BER, rates from 50 ksym/s to          
                                  commit, flood, twelve-channel full load, both
                                  builds
 acquisition and lock             a quarter-symbol-rate offset at 12 and 8 dB,    ``test-top``
-                                 noise only for 200,000 symbols, frequency
-                                 and phase steps in tracking, offsets of 0.5
+                                 four noise-only channels of 50,000 jobs
+                                 each, frequency and phase steps in
+                                 tracking, offsets of 0.5
                                  and 1.0 times the symbol rate, both builds
 noise only in quaternary 3RC     twelve 3RC channels with the loop file's        ``test-top``
                                  settings at 10 Msym/s fed noise of twelve
-                                 levels for 200,000 symbols each, none ever
-                                 in tracking, every channel bit-exact, both
-                                 builds
+                                 levels for 200,000 symbols each in four
+                                 segments, none ever in tracking, every
+                                 channel bit-exact, both builds
 acquisition target               40 seeded GMSK runs in each build, twelve       ``target-acquisition``
                                  channels per simulation, bit-exact
 solo-run comparison              the input accepted for each neighbour replayed  ``test-top``
@@ -302,6 +303,156 @@ are deliberate test bugs. Each is applied to a copy of the committed tree
 under ``build/mutants`` and never to the product. A surviving fault needs a
 new test or an equivalence argument, and ``dv/mutants/waivers.tsv`` holds the
 two waived ones with their reasons.
+
+Per-landing run
+---------------
+
+``.ci/run`` installs the tools and packages it is missing (make, g++,
+python3 and ccache from Debian, SciPy from PyPI) and runs the per-landing
+targets in three makes with ``-k`` and ``TIMES=build/times.txt``: ``lint elab
+top-tb-bins``, then ``test coverage formal``, then ``mutants``. The two
+top-level harnesses gate every simulation, so they are built first with the
+whole machine, and the planted faults run last, when the unit benches have
+filled the compiler cache. Each make has one job for each core or for each
+2.5 GB of free memory, whichever is fewer. ``JOBS`` in the Makefile takes
+the same default, and every parallel count comes from it: the compile jobs
+of a top-level harness (``TOP_TB_BUILD_JOBS``, all of ``JOBS``) and of any
+other Verilator build (``BUILD_JOBS``, half of ``JOBS``), the proof tasks
+(``FORMAL_JOBS``, ``EQY_JOBS``) and the planted faults run at once. The run must finish within 30 minutes of wall time on
+eight cores and use at most 180 minutes of CPU time, so that a two-core
+machine finishes it in about an hour and a half.
+
+Top-level simulations
+~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level simulation runs once. Each is a make target of its own that
+writes ``build/top/logs/<build>.<test>.log``, so ``test-top``, the measured
+targets and ``coverage`` share one job pool, and the longest tests start
+first. A simulation that ends without a verdict still leaves its log, with a
+``FAIL`` line that gives its exit code. ``test-top`` judges the logs of
+``TOP_TB_RUNS``. ``target-detection-loss`` and ``target-scurves`` read the
+logs of ``detect_segment`` and ``scurve_*``, and ``target-acquisition`` and
+``target-false-lock-rtl`` read those of their own simulations. When these
+targets are given to one make, no simulation runs twice.
+
+Most simulations run on the harness built with line and cover-point
+coverage (``build/coverage/top`` and ``build/coverage/noncoherent``), which
+checks the run and writes its database
+(``build/coverage/data/top.<build>.<test>``) in the same process.
+``coverage`` merges these databases with those of the egress and
+register-file unit benches. A clock cycle of the coverage harness takes
+about twice the CPU time of one of the plain harness (``build/top/<build>``),
+so the tests of ``TOP_TB_PLAIN_TESTS`` run on the plain harness and write no
+database: ``mode_change``, ``noise_only``, ``noise_only_3rc`` and the
+simulations of ``target-acquisition`` and ``target-false-lock-rtl``. They
+are the longest runs and repeat what the shorter runs reach.
+
+Both harnesses are compiled with their generated functions split at 1,000
+statements (``--output-split-cfuncs``) and with link-time optimization. A
+few unsplit functions of 10,000 to 20,000 lines took the compiler most of
+the build, and link-time optimization inlines the assertion-control query
+that every assertion and cover property makes on every clock edge.
+
+===========================================  ==========  =========
+harness, coherent build                      before (s)  after (s)
+===========================================  ==========  =========
+coverage harness build, CPU                     1,122.8      260.3
+``coherent.reconfigure`` on it, median CPU          9.1        7.7
+``coherent.full_load`` on it, median CPU           19.3       14.5
+plain harness build, CPU                          345.8      219.0
+``coherent.reconfigure`` on it, CPU                6.26       6.07
+===========================================  ==========  =========
+
+The coverage harness figures are CPU times on the shared machine at a load
+of 23 to 33, the simulation times the median of six runs. The plain harness
+figures come from one build and one run at a load of about 10, against the
+build of a per-landing run and one run of the earlier harness at the same
+load.
+
+Split runs
+~~~~~~~~~~
+
+A clock cycle of the model costs about the same whatever the number of
+active channels, so only a split that shortens the simulated time or shares
+out separate simulations shortens a run. A test that splits runs part ``K``
+of ``N`` with ``--part K/N``, and ``TOP_TB_PARTS_<test> := N`` in its
+``dv/tb/runs_<group>.mk`` file makes its parts separate simulations, each
+with its own log (``<build>.<test>.<K>.log``) and database.
+``dv/tb/join_parts.py`` joins the part logs into ``<build>.<test>.log`` with
+one verdict, after checking the figures of the test taken over all parts, so
+a missing or failed part fails the test. A test that does not split fails
+when it is given ``--part``, and a split test given no ``--part`` runs whole.
+
+For a test in ``TOP_TB_SHARED_FIRST``, part 1 makes the shared run and
+writes what the solo runs need to ``build/top/logs/<build>.<test>.shared``
+(``--shared-run``): the build, test and seed, the cycle count, the profiles,
+and for each neighbour its configuration, its solo-run seed, its accepted
+input and its output beats. Parts 2 to ``N`` start after part 1, read the
+file and share out the solo runs. A later part fails when the file is
+missing, short, or was written for another build, test or seed, and part 1
+removes the file before it starts.
+
+====================  =====  ===========================================  ===========================================
+test                  parts  share of a part                              joined check
+====================  =====  ===========================================  ===========================================
+``mode_change``       4      part 1 makes the shared run with all of its  each of the eleven neighbours is compared
+                             checks, parts 2 to 4 three or four of the    with its solo run exactly once, in a later
+                             eleven solo runs                             part
+``noise_only_3rc``    4      50,000 symbols on all twelve channels, with  every channel runs at least 200,000 jobs
+                             noise seeds 3300 + 100 K + channel           over the parts, no two parts share noise,
+                                                                          and no channel is reported tracking
+====================  =====  ===========================================  ===========================================
+
+``noise_only`` runs four noise channels of 50,000 jobs each (seeds 701,
+711, 721 and 731) beside the same three neighbours in one simulation, a
+quarter of the simulated time of one channel of 200,000 jobs. Every check
+applies to each noise channel, and the run checks 200,000 noise jobs in all
+and an admitted load within the admission limits. ``ber_2rc_h14`` and
+``ber_3rc_h12`` stay whole, because their two Es/N0 points are separate
+channel groups of one simulation and a split in time would change the
+settling and the error figures. The shared run of ``mode_change``, every
+test that is not split, and ``noise_only_3rc`` run whole without
+``--part`` see the same stimulus as before the split. The parts of
+``noise_only_3rc`` and the four channels of ``noise_only`` draw new noise.
+
+Unit benches and planted faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit benches run for seconds and spend most of their time in the
+compiler, so their evaluation code is compiled at -O1 (``UNIT_OPT``) with
+output files not grouped, which keeps the files of a bench independent of
+the job count. When ``ccache`` is installed every Verilator compile goes
+through it, with the cache in ``build/ccache`` and ``CCACHE_BASEDIR`` set to
+the tree. ``CCACHE_SLOPPINESS=pch_defines,time_macros`` is needed because
+ccache otherwise refuses every compile that uses Verilator's precompiled
+header.
+
+Each planted fault is applied to a copy under ``build/mutants`` that holds
+only ``Makefile``, ``include``, ``rtl``, ``dv/checkers`` and the folder of
+its unit bench, and is built on one core, with ``JOBS`` faults run at once.
+The copy keeps the cache of the tree, so a fault recompiles only the files
+it changes. A fault whose processes use more than 600 s of CPU time, or that
+runs for an hour, is stopped and counted as a failure, never as a kill. The
+limit is on CPU time because on a loaded or two-core machine a fault can
+wait far longer than it runs. ``make JOBS=2 mutants`` took 2,165 s of CPU
+time before these changes and 482 s after, with the cache of a prior unit
+run, and every fault gave the same outcome.
+
+Proofs
+~~~~~~
+
+The proof tasks run side by side up to ``FORMAL_JOBS`` and eqy up to
+``EQY_JOBS``, both of which default to ``JOBS``. The solver of each task
+group was chosen from measured CPU time. Bitwuzla runs the ingress proofs,
+the spread lemmas and ``eight_cover``, and yices runs ``exact``, the smaller
+covers and the scheduler proof. Bitwuzla proved the ingress ``words`` task
+in 20 s of CPU time where yices took 155 s, and on the two heaviest spread
+lemmas yices and boolector were stopped unfinished after 120 s while
+bitwuzla finished in 55 s and 59 s. The covers up to four states run faster
+on yices. ``abc pdr`` was not tried. The wall-clock limit of a spread task is
+1,200 s. The longest takes under 100 s of CPU time, but on a loaded machine
+the 300 s of the earlier limit was reached by one task in a trial of the
+per-landing run, and a limit reached is a failure.
 
 Gate-level checks
 -----------------

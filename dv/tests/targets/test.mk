@@ -7,6 +7,8 @@ TARGETS_MODELS := dv/tb/cpm_modulator.cpp dv/model/pg_model.cpp dv/model/pg_floa
 TARGETS_HEADERS := dv/tb/cpm_modulator.h dv/model/pg_model.h dv/model/pg_float_model.h
 TARGETS_CASES := dv/tests/cases
 TARGETS_SCURVE_LOGS := $(addprefix $(TOP_TB_LOGS)/coherent.,$(addsuffix .log,scurve_ted scurve_ped scurve_fdd))
+# the model sweep of the detection-loss target waits for the segment and runs for minutes
+TOP_TB_FIRST += detect_segment
 
 .PHONY: target-detection-loss target-scurves
 

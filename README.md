@@ -60,7 +60,7 @@ correlation of the monitor reference after that.
 
 | command | what it runs |
 |---|---|
-| `make lint elab test formal mutants coverage` | the per-landing checks, as `.ci/run` calls them |
+| `make lint elab test formal mutants coverage` | the per-landing checks (`.ci/run` runs them in three steps, the top-level harnesses first and the planted faults last, and prints the CPU total of its recipes) |
 | `make test-top` | the top-level tests of both builds (`TOP_TB_GROUPS` selects test groups) |
 | `make target-acquisition target-false-lock-rtl target-detection-loss target-scurves target-false-lock` | the measured targets, also run by `make test` |
 | `make coefficients` | regenerates the profile and loop files in `dv/tests/cases` |
@@ -81,7 +81,7 @@ been measured, and checks that fail, are listed under known issues.
 |---|---|---|
 | unit tests | ingress 6, egress 4, scheduler 6, register file 9, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 26 in each build, model operators 401, coefficients and double-precision model 30 passing, with the 2 listed hold checks failing | `make test` |
 | acquisition, 40 seeded GMSK runs at Es/N0 10 dB from a quarter of the symbol rate, B_nu T_s = 5e-3 (38 required) | RTL: 40 of 40 in the coherent build and 40 of 40 in the noncoherent build, every channel bit-exact against the bit-true model. Double-precision model: 39 of 40 and 40 of 40 | `make target-acquisition`, `make unit-signal` |
-| acquisition and lock at the top level, both builds | `acquire_12db`, `acquire_8db`, a noise-only GMSK channel for 200,000 symbols that never reaches tracking and re-seeds at most once per W + 9 jobs, twelve noise-only 3RC channels for 200,000 symbols each that never reach tracking, a frequency step and a coherent phase step reported as loss within 2 W + 9 jobs and re-acquired, acquisition from 0.5 times the symbol rate and no lock from 1.0, all passing with neighbours bit-exact | `make test-top` |
+| acquisition and lock at the top level, both builds | `acquire_12db`, `acquire_8db`, four noise-only GMSK channels of 50,000 jobs each (200,000 in all) that never reach tracking and re-seed at most once per W + 9 jobs, twelve noise-only 3RC channels for 200,000 symbols each in four segments that never reach tracking, a frequency step and a coherent phase step reported as loss within 2 W + 9 jobs and re-acquired, acquisition from 0.5 times the symbol rate and no lock from 1.0, all passing with neighbours bit-exact | `make test-top` |
 | quaternary acquisition, 20 runs from 1e-3 cycles per symbol at 20 dB (double-precision model) | coherent 3RC 19 of 20 (19 required), noncoherent 3RC 18 of 20 (17 required), noncoherent 2RC 20 of 20 (19 required); noise-only 3RC never reaches tracking in either build | `make unit-signal` |
 | detection loss at BER 1e-4 (GMSK, two pulses, B_tau T_s = 1e-3, B_theta T_s = 1e-2) | 0.000 dB: Es/N0 9.305 dB for the RTL's bit-true model and for the double-precision model; an RTL segment of 143,264 symbols matches the bit-true model word for word (limit 0.3 dB) | `make target-detection-loss` |
 | open-loop S-curves on the RTL through the probe | TED, PED and FDD probe sums identical to the bit-true model, slopes and crossings within 0.005 % of the double-precision model (limit 5 %) | `make target-scurves` |
@@ -173,4 +173,4 @@ without failing the per-landing run.
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | The top-level stimulus depends on the bench's cycle count | Eight idle cycles added to each commit changed the timing and phase offsets drawn for later channels of the same test. Every run still compares with the models on its own draws |
 | `reset_neighbours` takes the start of each new context from `DROP_COUNT`, a value read from the design | The count of dropped samples places the context in the model. A fault that drops and counts one sample too many would move both together |
-| Coverage leaves out `noise_only`, `noise_only_3rc` and `mode_change` (`make coverage`) | Under coverage each takes a quarter of an hour or more, and they repeat what shorter runs reach. The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
+| Coverage leaves out `noise_only`, `noise_only_3rc`, `mode_change` and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. They repeat what shorter runs reach. The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
