@@ -148,13 +148,41 @@ $(wordlist 2,$(words $(call top_tb_units,$(1))),$(call top_tb_logs,$(call top_tb
 	| $(firstword $(call top_tb_logs,$(call top_tb_units,$(1)))))
 endef
 
+# A test of TOP_TB_SHARED_FIRST runs as one job, part 1 and then the later parts side by side, so
+# that make cannot start the later parts long after part 1 has written the shared run.
+top_tb_part_log = $(TOP_TB_LOGS)/$(1).$(2).$(3).log
+top_tb_part_plain = $(filter $(TOP_TB_PLAIN_TESTS),$(2))
+define top_tb_part_line
+status=0; $(if $(top_tb_part_plain),,PG_COVERAGE_FILE=$(COVERAGE_DATA)/top.$(1).$(2).$(3)) \
+	$(if $(top_tb_part_plain),$(TOP_TB_DIR)/$(1)/Vtb_top,$(TOP_TB_HARNESS_$(1))) $(2) --seed $(TOP_TB_SEED) \
+	--part $(3)/$(TOP_TB_PARTS_$(2)) --shared-run $(TOP_TB_LOGS)/$(1).$(2).shared \
+	> $(top_tb_part_log) 2>&1 || status=$$$$?; grep -qE "^(PASS|FAIL) " $(top_tb_part_log) \
+	|| echo "FAIL $(1).$(2).$(3) (no verdict, exit $$$$status)" >> $(top_tb_part_log)
+endef
+
+define top_tb_shared_join
+$(call top_tb_logs,$(1)): FORCE | $(TOP_TB_HARNESS_$(word 1,$(subst :, ,$(1)))) $(TOP_TB_DIR)/$(word 1,$(subst :, ,$(1)))/Vtb_top
+	@mkdir -p $(TOP_TB_LOGS) $(COVERAGE_DATA)
+	@rm -f $(COVERAGE_DATA)/top.$(subst :,.,$(1)).*.dat $(TOP_TB_LOGS)/$(subst :,.,$(1)).shared
+	@$(call top_tb_part_line,$(word 1,$(subst :, ,$(1))),$(call top_tb_test,$(1)),1)
+	@$(foreach part,$(wordlist 2,100,$(call top_tb_count,$(TOP_TB_PARTS_$(call top_tb_test,$(1))))),\
+		( $(call top_tb_part_line,$(word 1,$(subst :, ,$(1))),$(call top_tb_test,$(1)),$(part)) ) & ) wait
+	@status=0; $$(PYTHON) dv/tb/join_parts.py --name $(subst :,.,$(1)) \
+		$(call top_tb_logs,$(call top_tb_units,$(1))) > $$@ 2>&1 || status=$$$$?; \
+	grep -qE "^(PASS|FAIL) " $$@ && [ $$$$status -eq 0 ] || \
+	echo "FAIL $(subst :,.,$(1)) (parts not joined, exit $$$$status)" >> $$@
+endef
+top_tb_sim_units = $(foreach run,$(1),$(if $(filter $(call top_tb_test,$(run)),$(TOP_TB_SHARED_FIRST)),\
+	$(subst :,.,$(run)),$(call top_tb_units,$(run))))
+
 # The Makefile makes these rules once every fragment has added its runs and parts, because the
 # fragments of the measured targets are read after this one.
 define top_tb_late_rules
-top-tb-simulations: $(call top_tb_logs,$(call top_tb_units,$(call top_tb_ordered,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS))))
+top-tb-simulations: $(call top_tb_logs,$(call top_tb_sim_units,$(call top_tb_ordered,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS))))
 test-top: $(call top_tb_logs,$(call top_tb_ordered,$(TOP_TB_RUNS)))
 $(foreach run,$(TOP_TB_RUNS) $(TOP_TB_TARGET_RUNS),$(if $(TOP_TB_PARTS_$(call top_tb_test,$(run))),\
-	$(eval $(call top_tb_join,$(run)))))
+	$(if $(filter $(call top_tb_test,$(run)),$(TOP_TB_SHARED_FIRST)),\
+	$(eval $(call top_tb_shared_join,$(run))),$(eval $(call top_tb_join,$(run))))))
 endef
 LATE_RULES += top_tb_late_rules
 
