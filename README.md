@@ -135,9 +135,9 @@ run through their repeated sub-blocks. Slack is in ps.
 |---|---|---|---|---|---|---|
 | `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 8,305 | 0 | 17.2, 26.5 | 352.7, 12.4 | pass |
 | `pg_bmu_project` | one of four in `pg_bmu` | 7,649 | 0 | 11.0, 40.4 | 596.7, 9.3 | pass |
-| `pg_vit_best` | whole, in `pg_viterbi` | 1,165 | 0 | 365.5, 44.9 | 779.4, 25.1 | pass |
-| `pg_det_project` | one of ten in `pg_error_detectors` | 4,839 | 0 | 159.7, 44.9 | 944.9, 25.3 | pass on the RTL before its ports were renamed |
-| `pg_loop_gain` | one of four in `pg_loop_filters` | 3,846 | 0 | 103.2, 68.5 | 656.3, 37.3 | pass on the RTL before its signals were renamed |
+| `pg_vit_best` | whole, in `pg_viterbi` | 1,165 | 0 | 365.5, 44.9 | 779.4, 25.1 | pass on earlier RTL; a run on the present RTL was stopped in detailed routing for time |
+| `pg_det_project` | one of ten in `pg_error_detectors` | 4,843 | 0 | 147.6, 41.2 | 945.5, 20.7 | pass on the present RTL (24 min, 2.1 GB) |
+| `pg_loop_gain` | one of four in `pg_loop_filters` | 3,846 | 0 | 103.2, 68.5 | 656.3, 37.3 | pass on the present RTL (19 min, 3.0 GB) |
 | `pg_scheduler` | whole | 19,185 | 2 | 191.5, 18.4 | 693.3, 12.2 | fail on the RTL before the reserve fix: timing met, two M5 spacing violations at the clock pin |
 | `pg_ingress_write_queue` | whole, in `pg_ingress` | | | | | not finished |
 | `pg_det_queue` | whole (8 entries of 486 bits) | | | | | not finished |
@@ -168,7 +168,7 @@ without failing the per-landing run.
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread is proved at 2, 4 and 8 states with 6-bit metrics, not at 16 states or full width (`make formal`) | The abstraction keeps the margin of the full width (a spread of 30 against 2^5 as 32,760 against 2^15). Exact selection at full width is proved only on two states; on four states and four branches it timed out at 450 s. Both are asserted in every simulation |
 | Full-size synthesis predates the control fixes, the detector split and the output gating (`make synth`) | Both builds met setup on the RTL of the start of sign-off. The changed units were synthesized alone on the present RTL (table above), and the whole design was not synthesized again |
-| Layout passes for 5 of 15 blocks (`make pnr-report`) | `pg_scheduler`, in its second attempt, meets setup and hold at both corners but the router leaves two M5 spacing violations between the clock pin and unused configuration pins one track away (its 7,790 pins fill three die edges). A pin placement that puts the clock on M6 is committed and not yet run, and the run predates the reserve fix. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish, and `pg_sample_fifo`, `pg_det_lock_stats`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, one line bank and the two-lane derotator were not run, because about 30,000 cells route in an hour here and the flows started at the beginning of the session stopped at the floorplan (a race in the flow's generated constraint files under a parallel make, now fixed). `pg_det_project` and `pg_loop_gain` passed on RTL whose names have since changed. The whole design, the units above about 40,000 cells and the logic between units are covered only as the Layout section says |
+| Layout passes for 5 of 15 blocks (`make pnr-report`) | `pg_scheduler`, in its second attempt, meets setup and hold at both corners but the router leaves two M5 spacing violations between the clock pin and unused configuration pins one track away (its 7,790 pins fill three die edges). A pin placement that puts the clock on M6 is committed and not yet run, and the run predates the reserve fix. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish, and `pg_sample_fifo`, `pg_det_lock_stats`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, one line bank and the two-lane derotator were not run, because about 30,000 cells route in an hour here and the flows started at the beginning of the session stopped at the floorplan (a race in the flow's generated constraint files under a parallel make, now fixed). `pg_det_project` and `pg_loop_gain` pass on the present RTL, and the run of `pg_vit_best` on it was stopped in detailed routing for time. The whole design, the units above about 40,000 cells and the logic between units are covered only as the Layout section says |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim`) | The netlist simulates at about one cycle a second in Icarus on a loaded machine and the shortened run needs about 9,100 cycles, so it did not finish in the session. The compile takes 12.4 GB. It passed before on a netlist with seven of ten units at gate level |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | The top-level stimulus depends on the bench's cycle count | Eight idle cycles added to each commit changed the timing and phase offsets drawn for later channels of the same test. Every run still compares with the models on its own draws |
