@@ -454,6 +454,64 @@ on yices. ``abc pdr`` was not tried. The wall-clock limit of a spread task is
 the 300 s of the earlier limit was reached by one task in a trial of the
 per-landing run, and a limit reached is a failure.
 
+Run time
+~~~~~~~~
+
+``make TIMES=file`` runs every recipe line through ``.ci/time_recipe``,
+which appends the make level, the target, the CPU time (user and system time
+of every process that the line waited for) and the wall time of the line to
+the file. ``.ci/run`` sets it and prints the CPU total of the lines of its
+three makes. One run of ``.ci/run`` on a clean clone with an empty ``HOME``
+(``env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run``) on the eight-core
+machine, with no other work beside it, took 23 minutes 34 seconds of wall
+time and 172 minutes of CPU time, against a budget of 30 and 180 minutes.
+The earlier flow took 47.5 minutes and 280 minutes.
+
+=================================================  ========
+group                                               CPU (s)
+=================================================  ========
+top-level simulations                               5,548.4
+``formal-viterbi``                                  1,670.1
+top-level harness builds (four)                       905.4
+``mutants``                                           866.3
+unit benches, builds and runs                         462.4
+unit coverage benches (egress, register file)         231.9
+``mutants-equivalence``                               222.4
+``target-detection-loss`` model sweep                 150.3
+``formal-ingress``                                    111.1
+``elab``                                               86.8
+model programs, coverage merge and reports             60.4
+``lint``                                               15.0
+``formal-scheduler``                                    4.7
+=================================================  ========
+
+The largest top-level tests, over both builds and every part, are the
+following. Wall is that of the longest recipe line of the test.
+
+==========================================  ========  ========
+test                                         CPU (s)  wall (s)
+==========================================  ========  ========
+``mode_change`` (plain harness)              1,825.9     441.4
+``noise_only_3rc`` (plain harness)             936.5     174.9
+``ber_2rc_h14``                                279.4     201.1
+``ber_3rc_h12``                                251.8     194.3
+``noise_only`` (plain harness)                 208.6     171.5
+``reset_neighbours``                           190.5      98.2
+``false_lock_rtl_b`` (plain harness)           181.6     121.3
+``false_lock_rtl_a`` (plain harness)           180.3     116.9
+``slow_channel``                               165.1     124.5
+``isolate_noise``                              137.6      70.2
+``reset_in_flight``                            135.9      80.4
+``isolate_flood``                              120.0      63.2
+``isolate_reconfigure``                        116.2      60.0
+==========================================  ========  ========
+
+Every other top-level test took less than 90 s of CPU time over both builds.
+The solo runs are most of ``mode_change``, because each of the eleven
+neighbours is simulated alone for the whole shared run. At 172 minutes of
+CPU time a two-core machine needs about an hour and a half, which was not
+measured.
+
 Gate-level checks
 -----------------
 

@@ -96,6 +96,7 @@ been measured, and checks that fail, are listed under known issues.
 | scheduler service bound | proved by 12-step induction at four channels | `make formal` (`formal-scheduler`) |
 | path-metric spread | proved by induction, one lemma per task, on every two- and four-state table with two or four branches that merges within two or four symbols and every eight-state table with two branches that merges within three, with 6-bit metrics and branch metrics free within +-3; cover tasks reach the bound; exact selection at full width by BMC at depth 5 on two states | `make formal` (`formal-viterbi`) |
 | ingress write queue | no word lost, duplicated or reordered, and at most 14 of 16 entries used, proved by induction at full size | `make formal` (`formal-ingress`) |
+| per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 23 min 34 s of wall time and 172 min of CPU time; 1,451,004 checks passed, 0 failed, with the 2 listed double-precision hold checks failing as known issues | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
 | planted faults | 28 of 30 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level with the egress and register-file unit benches | 98.38 % of lines, 98.41 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, RTL at the start of this sign-off (before the control fixes, the detector split and the output gating) | coherent build: 1,179,026 cells, 159,621.5 um2 including 15 macros, WNS +115.7 ps, no violating endpoint. Noncoherent build: 1,340,196 cells, 180,899.0 um2 including 19 macros, WNS +152.1 ps, no violating endpoint | `make synth`, `make synth BUILD=noncoherent` |
