@@ -41,7 +41,7 @@ $(COVERAGE_UNIT_DIR)/egress/Vtb_egress: $(COVERAGE_EGRESS_SV) dv/unit/egress/tb_
 		dv/coverage/coverage_dump.cpp
 	@mkdir -p $(@D)
 	$(VERILATOR) $(COVERAGE_FLAGS) -j $(BUILD_JOBS) --top-module pg_egress -Mdir $(@D) \
-		-CFLAGS "-O2" -o Vtb_egress $(COVERAGE_EGRESS_SV) \
+		$(UNIT_OPT) -o Vtb_egress $(COVERAGE_EGRESS_SV) \
 		$(CURDIR)/dv/unit/egress/tb_egress.cpp $(CURDIR)/dv/coverage/coverage_dump.cpp \
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "coverage: unit-egress build failed"; exit 1; }
 
@@ -49,7 +49,7 @@ $(COVERAGE_UNIT_DIR)/apb_regs/Vtb_apb_regs: $(COVERAGE_APB_REGS_SV) dv/unit/apb_
 		dv/coverage/coverage_dump.cpp
 	@mkdir -p $(@D)
 	$(VERILATOR) $(COVERAGE_FLAGS) -j $(BUILD_JOBS) -Wno-UNUSEDPARAM -Wno-VARHIDDEN \
-		--top-module tb_apb_regs -Mdir $(@D) -CFLAGS "-O2 -I$(CURDIR)/include" -o Vtb_apb_regs \
+		--top-module tb_apb_regs -Mdir $(@D) $(UNIT_OPT) -CFLAGS "-I$(CURDIR)/include" -o Vtb_apb_regs \
 		$(COVERAGE_APB_REGS_SV) $(CURDIR)/dv/unit/apb_regs/test_apb_regs.cpp \
 		$(CURDIR)/dv/coverage/coverage_dump.cpp \
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "coverage: unit-apb-regs build failed"; exit 1; }

@@ -74,9 +74,10 @@ $(TOP_TB_HARNESSES): $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS
 		|| { tail -30 $(@D)/build.log; echo "test-top: $(TOP_TB_BUILD) build failed"; exit 1; }
 
 # The harness without coverage runs a clock cycle in about half the time. It runs the longest
-# tests, whose coverage the shorter runs already reach.
+# tests, and the shorter runs reach the coverage target and every cover point without them.
 TOP_TB_PLAIN_HARNESSES := $(foreach build,$(TOP_TB_BUILDS),$(TOP_TB_DIR)/$(build)/Vtb_top)
-TOP_TB_PLAIN_TESTS += mode_change noise_only noise_only_3rc
+TOP_TB_PLAIN_TESTS += mode_change noise_only noise_only_3rc ber_2rc_h14 ber_3rc_h12 isolate_reconfigure \
+	isolate_flood isolate_noise reset_neighbours reset_in_flight slow_channel pull_in
 
 $(TOP_TB_DIR)/%/Vtb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
 	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
