@@ -342,10 +342,17 @@ checks the run and writes its database
 ``coverage`` merges these databases with those of the egress and
 register-file unit benches. A clock cycle of the coverage harness takes
 about twice the CPU time of one of the plain harness (``build/top/<build>``),
-so the tests of ``TOP_TB_PLAIN_TESTS`` run on the plain harness and write no
-database: ``mode_change``, ``noise_only``, ``noise_only_3rc`` and the
-simulations of ``target-acquisition`` and ``target-false-lock-rtl``. They
-are the longest runs and repeat what the shorter runs reach.
+so the longest tests, those of ``TOP_TB_PLAIN_TESTS``, run on the plain
+harness and write no database: ``mode_change``, ``noise_only``,
+``noise_only_3rc``, ``ber_2rc_h14``, ``ber_3rc_h12``, the three
+``isolate_*`` tests, ``reset_neighbours``, ``reset_in_flight``,
+``slow_channel``, ``pull_in`` and the simulations of ``target-acquisition``
+and ``target-false-lock-rtl``. They are checked in full in the same way. The
+other top-level runs and the two unit benches reach 97.80 % of lines and
+98.34 % of branches and every cover point of the test plan where it is
+required, against 98.38 % and 98.41 % with the nine tests from
+``ber_2rc_h14`` to ``pull_in`` added, which is the figure of the merged
+databases of one per-landing run recomputed without them.
 
 Both harnesses are compiled with their generated functions split at 1,000
 statements (``--output-split-cfuncs``) and with link-time optimization. A
@@ -463,53 +470,54 @@ of every process that the line waited for) and the wall time of the line to
 the file. ``.ci/run`` sets it and prints the CPU total of the lines of its
 three makes. One run of ``.ci/run`` on a clean clone with an empty ``HOME``
 (``env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run``) on the eight-core
-machine, with no other work beside it, took 23 minutes 34 seconds of wall
-time and 172 minutes of CPU time, against a budget of 30 and 180 minutes.
-The earlier flow took 47.5 minutes and 280 minutes.
+machine, with no other work beside it, took 23 minutes 47 seconds of wall
+time and 176 minutes of CPU time, against a budget of 30 and 180 minutes.
+The flow before these changes took 47.5 minutes and 280 minutes. The CPU
+time of one commit varies from run to run on this machine. The flow with
+only the first three long tests on the plain harness gave 172 and 197
+minutes on two runs of the same commit.
 
 =================================================  ========
 group                                               CPU (s)
 =================================================  ========
-top-level simulations                               5,548.4
-``formal-viterbi``                                  1,670.1
-top-level harness builds (four)                       905.4
-``mutants``                                           866.3
-unit benches, builds and runs                         462.4
-unit coverage benches (egress, register file)         231.9
-``mutants-equivalence``                               222.4
-``target-detection-loss`` model sweep                 150.3
-``formal-ingress``                                    111.1
-``elab``                                               86.8
-model programs, coverage merge and reports             60.4
-``lint``                                               15.0
-``formal-scheduler``                                    4.7
+top-level simulations                               5,874.0
+``formal-viterbi``                                  1,656.6
+top-level harness builds (four)                     1,015.9
+``mutants``                                           809.0
+unit benches, builds and runs                         420.8
+``mutants-equivalence``                               195.7
+``target-detection-loss`` model sweep                 164.7
+``formal-ingress``                                    113.6
+``elab``                                              112.9
+unit coverage benches (egress, register file)          99.2
+model programs, coverage merge and reports             46.4
+``lint``                                               19.8
+``formal-scheduler``                                    3.9
 =================================================  ========
 
 The largest top-level tests, over both builds and every part, are the
-following. Wall is that of the longest recipe line of the test.
+following. Wall is that of the longest recipe line of the test. Every test
+of this table runs on the plain harness.
 
 ==========================================  ========  ========
 test                                         CPU (s)  wall (s)
 ==========================================  ========  ========
-``mode_change`` (plain harness)              1,825.9     441.4
-``noise_only_3rc`` (plain harness)             936.5     174.9
-``ber_2rc_h14``                                279.4     201.1
-``ber_3rc_h12``                                251.8     194.3
-``noise_only`` (plain harness)                 208.6     171.5
-``reset_neighbours``                           190.5      98.2
-``false_lock_rtl_b`` (plain harness)           181.6     121.3
-``false_lock_rtl_a`` (plain harness)           180.3     116.9
-``slow_channel``                               165.1     124.5
-``isolate_noise``                              137.6      70.2
-``reset_in_flight``                            135.9      80.4
-``isolate_flood``                              120.0      63.2
-``isolate_reconfigure``                        116.2      60.0
+``mode_change``                              2,119.6     514.5
+``noise_only_3rc``                           1,111.9     226.5
+``noise_only``                                 270.0     221.9
+``ber_3rc_h12``                                225.7     175.9
+``ber_2rc_h14``                                208.5     154.0
+``false_lock_rtl_a``                           195.5     140.6
+``false_lock_rtl_b``                           193.0     132.0
+``slow_channel``                               122.4      97.7
+``reset_in_flight``                            116.3      62.2
+``reset_neighbours``                           108.9      58.2
 ==========================================  ========  ========
 
-Every other top-level test took less than 90 s of CPU time over both builds.
-The solo runs are most of ``mode_change``, because each of the eleven
-neighbours is simulated alone for the whole shared run. At 172 minutes of
-CPU time a two-core machine needs about an hour and a half, which was not
+Every other top-level test took less than 100 s of CPU time over both
+builds. The solo runs are most of ``mode_change``, because each of the
+eleven neighbours is simulated alone for the whole shared run. At this CPU
+time a two-core machine needs about an hour and a half, which was not
 measured.
 
 Gate-level checks

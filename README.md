@@ -96,9 +96,9 @@ been measured, and checks that fail, are listed under known issues.
 | scheduler service bound | proved by 12-step induction at four channels | `make formal` (`formal-scheduler`) |
 | path-metric spread | proved by induction, one lemma per task, on every two- and four-state table with two or four branches that merges within two or four symbols and every eight-state table with two branches that merges within three, with 6-bit metrics and branch metrics free within +-3; cover tasks reach the bound; exact selection at full width by BMC at depth 5 on two states | `make formal` (`formal-viterbi`) |
 | ingress write queue | no word lost, duplicated or reordered, and at most 14 of 16 entries used, proved by induction at full size | `make formal` (`formal-ingress`) |
-| per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 23 min 34 s of wall time and 172 min of CPU time; 1,451,004 checks passed, 0 failed, with the 2 listed double-precision hold checks failing as known issues | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
+| per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 23 min 47 s of wall time and 176 min of CPU time; 1,451,004 checks passed, 0 failed, with the 2 listed double-precision hold checks failing as known issues | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
 | planted faults | 28 of 30 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy | `make mutants`, `make formal` (`mutants-equivalence`) |
-| RTL coverage, both builds, top level with the egress and register-file unit benches | 98.38 % of lines, 98.41 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
+| RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.80 % of lines, 98.34 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, RTL at the start of this sign-off (before the control fixes, the detector split and the output gating) | coherent build: 1,179,026 cells, 159,621.5 um2 including 15 macros, WNS +115.7 ps, no violating endpoint. Noncoherent build: 1,340,196 cells, 180,899.0 um2 including 19 macros, WNS +152.1 ps, no violating endpoint | `make synth`, `make synth BUILD=noncoherent` |
 | layout | 5 of 15 blocks pass at both corners with every net routed and no DRC violation; `pg_scheduler` meets timing at both corners but leaves two router DRC violations; the others did not finish or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist (same RTL as the synthesis row): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
@@ -174,4 +174,5 @@ without failing the per-landing run.
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | The top-level stimulus depends on the bench's cycle count | Eight idle cycles added to each commit changed the timing and phase offsets drawn for later channels of the same test. Every run still compares with the models on its own draws |
 | `reset_neighbours` takes the start of each new context from `DROP_COUNT`, a value read from the design | The count of dropped samples places the context in the model. A fault that drops and counts one sample too many would move both together |
-| Coverage leaves out `noise_only`, `noise_only_3rc`, `mode_change` and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. They repeat what shorter runs reach. The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
+| The CPU time of the per-landing run is close to its budget of 180 minutes and varies from run to run (`.ci/run`) | One run of the present flow took 176 minutes. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. A two-core machine was not measured; about an hour and a half is expected |
+| Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.80 % of lines and 98.34 % of branches against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
