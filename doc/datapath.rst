@@ -367,28 +367,39 @@ Each channel has a lock state: frequency acquisition (0), frequency
 refinement (3), timing and phase acquisition (1) and tracking (2). It starts
 in frequency acquisition. The monitor keeps four window sums ``Sr, St, Sc,
 Sm`` of ``c_ref``, ``e_ted``, ``c_phase`` and ``e_mon`` (40 bits,
-saturating), a window count and a hold-off count. When a context starts or
-any commit takes effect, the hold-off is 9 and the sums and count are zero.
+saturating), a window count, a hold-off count, the schedule step ``k``
+(3 bits), the step count (jobs in the present step) and the false-lock run
+``r`` (2 bits). When a context starts, the hold-off is 9 and the sums, the
+counts, ``k`` and ``r`` are zero. Any commit that takes effect without
+starting a context does the same except that it keeps ``k``, as it keeps the
+lock state.
 
-For job ``n`` the monitor reads the lock state ``L`` before the update; the
-loop filters of job ``n`` use ``L``. Then:
+For job ``n`` the monitor reads the lock state ``L`` and the step ``k``
+before the update, and the loop filters of job ``n`` use both. Then:
 
 1. If the probe is running, nothing below happens.
 2. If the hold-off is non-zero it is decremented and the errors are ignored.
    This applies to every job, including jobs ``n < 6``.
 3. Otherwise, for jobs ``n >= 6``, the four values are added to the sums
-   and the count is incremented. When the count reaches the window length
-   ``W`` the window is judged, and the sums and count are cleared.
+   and the count is incremented. In state 0, while ``k < steps``, the step
+   count is incremented as well, and when it reaches the length of step
+   ``k`` the step advances (``k + 1``) and the step count is cleared. When
+   the window count reaches the window length ``W`` the window is judged,
+   and the sums and count are cleared.
+
+The length of step ``k`` is ``step_length * 2^(k * length_shift)`` jobs.
+A step of length zero ends at its first counted job. ``steps``,
+``step_length`` and ``length_shift`` are fields of ``FREQ_SCHEDULE``.
 
 A window is judged with four conditions. The thresholds are the channel's
-32-bit registers. ``freq_threshold`` and ``phase_threshold`` are signed and
-are sign-extended to 40 bits, ``timing_threshold`` and ``false_threshold``
-are unsigned and are zero-extended, and every comparison is made on 40-bit
-signed values. A signed threshold of ``0x80000000`` makes its condition true
-for any sum of ``-2^31`` or more, which waives the condition. The
-quaternary loop files judge lock on both statistics and waive only the
-phase threshold of the noncoherent build, where the condition is true
-anyway.
+32-bit registers. ``freq_threshold``, ``phase_threshold``, ``false_high``
+and ``false_low`` are signed and are sign-extended to 40 bits,
+``timing_threshold`` is unsigned and is zero-extended, and every comparison
+is made on 40-bit signed values. A signed threshold of ``0x80000000`` makes
+its condition true for any sum of ``-2^31`` or more, which waives the
+condition. The quaternary loop files judge lock on both statistics and waive
+only the phase threshold of the noncoherent build, where the condition is
+true anyway.
 
 ================  ===========================================================
 condition         rule
@@ -397,34 +408,50 @@ frequency good    ``Sr >= freq_threshold``
 phase good        ``Sc >= phase_threshold`` in the coherent build, always
                   true in the noncoherent build
 timing good       ``|St| < timing_threshold``
-false lock        ``|Sm| >= false_threshold`` and timing good
+false lock        ``Sm >= false_high`` or ``Sm <= false_low``, and timing
+                  good
 ================  ===========================================================
 
+The false-lock band is signed, because the monitor sum of a channel locked
+at the true point has a bias of its own that depends on the pulses of the
+TED and the monitor, and a timing false lock sits on one known side of it.
+``false_high = T`` and ``false_low = -T`` give the magnitude rule
+``|Sm| >= T``. ``false_high = 0x7FFFFFFF`` with ``false_low = 0x80000000``
+turns the condition off for any sum within 32 bits.
+
 The first row of the following table that matches the state and the
-conditions decides the result. A window that shows false lock re-seeds the
-timing in states 3, 1 and 2. State 0 never re-seeds, because its window runs
-the FDD at the acquisition gain and its TED sums carry little information.
+conditions decides the result. ``R`` is ``reseed_windows`` (``LOCK_WINDOW``
+bits 17:16), read as 1 when it is 0. In state 2, a window that shows false
+lock increments ``r`` and re-seeds only when ``r`` then reaches ``R``.
 
 =========  ========================================  =========================
 state      condition                                 result
 =========  ========================================  =========================
-0          any                                       state 3
+0          ``k >= steps``                            state 3
+0          ``k < steps``                             state 0
 3          false lock                                re-seed, state 3
 3          frequency good                            state 1
 1          false lock                                re-seed, state 1
 1          not frequency good                        state 0
 1          timing good and phase good                state 2, lock event
 1          not phase good                            state 3
-2          false lock                                re-seed, loss event,
+2          false lock and ``r + 1 >= R``             re-seed, loss event,
                                                      state 1
 2          not frequency good                        loss event, state 0
 2          not timing good or not phase good         loss event, state 1
 =========  ========================================  =========================
 
-Any other combination leaves the state unchanged. A channel in state 1
+Any other combination leaves the state unchanged. After every judged window,
+``r`` is ``r + 1`` when the window showed false lock in state 2 and the state
+stays 2, and zero otherwise. Every transition into state 0 clears ``k`` and
+the step count, so a channel that falls back to frequency acquisition runs
+the whole schedule again. A channel in state 1
 whose phase loop has not pulled in returns to state 3, so the FDD refines
-the estimate again before it is held. State 0 therefore lasts
-exactly one window, and state 3 lasts until a window is frequency good. No
+the estimate again before it is held. State 0 lasts until the first window
+that ends at or after the last step has begun, and it never re-seeds,
+because its windows run the FDD at the acquisition gains and their TED sums
+carry little information. With ``steps = 0`` it lasts exactly one window.
+State 3 lasts until a window is frequency good. No
 window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
 decisions and hence on the carrier phase, which no loop tracks in that state.
 A re-seed adds the
@@ -439,7 +466,9 @@ exceeds this delay. Re-seeds happen at most once every ``W + 9`` jobs.
 
 Because every transition happens at the end of a window, a loss of lock that
 lasts from job ``n`` onward is reported by the end of the second window that
-starts after ``n``, at most ``2 W + 9`` jobs later.
+starts after ``n``, at most ``2 W + 9`` jobs later. A false lock in tracking
+is reported by the end of window ``R + 1`` after ``n``, at most
+``(R + 1) W + 9`` jobs later.
 
 S-curve probe
 ~~~~~~~~~~~~~
@@ -458,9 +487,14 @@ Loop filters
 Gains are pairs of a 16-bit unsigned mantissa ``G`` and a shift ``s``. An
 update is ``gain(e) = sat(rnd(e * G, s), 32)``. The timing and phase loops
 use their acquisition gains in lock states 0, 3 and 1 and their tracking
-gains in state 2. The frequency loop uses its acquisition gain in state 0 and
-its tracking gain in every other state. Its error ``e_freq`` depends on the
-lock state and the build:
+gains in state 2. The frequency loop uses its tracking gain in states 3, 1
+and 2. In state 0 it uses the mantissa of its acquisition gain with the
+shift ``min(31, s_acq + k * step_shift)``, where ``k`` is the schedule step
+of the job and ``step_shift`` a field of ``FREQ_SCHEDULE``. The frequency
+gain therefore starts at the acquisition gain and falls by a factor of
+``2^step_shift`` with each step, and the phase loop starts only once the
+last step has run for at least the rest of a window. Its error ``e_freq``
+depends on the lock state and the build:
 
 =========  ==================  ==================
 state      coherent build      noncoherent build
@@ -545,6 +579,21 @@ only 27 of 100 tuning runs locked. ``e_vq`` holds the residual within about
 near 0.01 cycles per symbol and is slightly negative from 0.05 to 0.3, so a
 channel that entered state 3 with a large residual would drift and never
 leave it (64 of 100 tuning runs locked that way).
+
+In the quaternary modes the FDD's own pattern noise at the acquisition gain
+is far beyond the pull-in of the phase loop (0.092 cycles per symbol rms for
+3RC at ``B_nu T_s = 5e-3``), while a loop narrow enough for the phase loop
+to take over pulls in too slowly from a quarter of the symbol rate. The
+frequency gain schedule of state 0 bridges the two. The first step runs at
+the acquisition gain and pulls the word in from the initial offset. Each
+later step narrows the loop by ``2^step_shift``, and its pull-in covers the
+jitter that the step before it leaves. The hand-off to state 3 and the
+phase loop comes at the first window end after the last step has begun.
+``length_shift`` lets each step last longer than the one before, in
+proportion to the time constant of its loop when it equals ``step_shift``.
+Every loss back to state 0 starts the schedule again from the acquisition
+gain. With ``steps = 0`` state 0 is one window at the acquisition gain, as
+the GMSK loop files use it.
 
 From a carrier offset of a quarter of the symbol rate the FDD word reaches
 its noise floor about 160 symbols after the context starts, so the window

@@ -135,7 +135,7 @@ set.
 Channel registers
 ~~~~~~~~~~~~~~~~~
 
-Offsets ``0x00`` to ``0x48`` are shadow configuration registers. Software
+Offsets ``0x00`` to ``0x50`` are shadow configuration registers. Software
 writes them freely, and they take effect together at a commit. Reading them
 returns the shadow value. Offsets ``0xC0`` to ``0xC8`` read back the active
 configuration.
@@ -155,8 +155,9 @@ offset    name                  access  reset       description
 0x24      ``GAIN_PHASE_TRK``    RW      0           proportional phase gain
 0x28      ``GAIN_PHINT_ACQ``    RW      0           integral phase gain
 0x2C      ``GAIN_PHINT_TRK``    RW      0           integral phase gain
-0x30      ``LOCK_WINDOW``       RW      64          window length, symbols,
-                                                    bits 15:0
+0x30      ``LOCK_WINDOW``       RW      64          bits 15:0 window length,
+                                                    symbols, bits 17:16
+                                                    ``reseed_windows``
 0x34      ``FREQ_THRESHOLD``    RW      0x7FFFFFFF  reference coherence sum
                                                     at or above it is
                                                     frequency good, signed
@@ -166,14 +167,19 @@ offset    name                  access  reset       description
 0x3C      ``PHASE_THRESHOLD``   RW      0x7FFFFFFF  phase coherence sum at or
                                                     above it is phase good,
                                                     signed
-0x40      ``FALSE_THRESHOLD``   RW      0xFFFFFFFF  monitor TED sum magnitude
-                                                    at or above it is false
-                                                    lock, unsigned
+0x40      ``FALSE_HIGH``        RW      0x7FFFFFFF  monitor TED sum at or
+                                                    above it is false lock,
+                                                    signed
 0x44      ``RESEED_JUMP``       RW      0           forward jump, input
                                                     samples with 16 fraction
                                                     bits, bits 18:0
 0x48      ``PROBE``             RW      0           bit 0 enable, bits 2:1
                                                     select, bits 31:16 length
+0x4C      ``FALSE_LOW``         RW      0x80000000  monitor TED sum at or
+                                                    below it is false lock,
+                                                    signed
+0x50      ``FREQ_SCHEDULE``     RW      0           frequency gain schedule,
+                                                    fields below
 0x80      ``CMD``               WO      0           bit 0 commit, bit 1 soft
                                                     reset, bit 2 clear counters
 0x84      ``STATUS``            RO      0           see fields below
@@ -214,6 +220,27 @@ bits     field                   meaning
 =======  ======================  ==============================================
 
 Gain registers hold the mantissa in bits 15:0 and the shift in bits 20:16.
+
+``LOCK_WINDOW`` bits 17:16 give ``reseed_windows``, the number of windows
+in a row that must show false lock before a channel in tracking is
+re-seeded. Zero is read as one. Its other bits read as zero.
+
+``FREQ_SCHEDULE`` fields (see the lock monitor in the datapath
+specification):
+
+=======  ================  ==================================================
+bits     field             meaning
+=======  ================  ==================================================
+2:0      ``steps``         gain steps after the first in frequency
+                           acquisition, 0 for none
+5:4      ``step_shift``    shift added to the acquisition frequency gain at
+                           each step
+9:8      ``length_shift``  each step lasts ``2^length_shift`` times as long
+                           as the one before
+31:16    ``step_length``   jobs in the first step
+=======  ================  ==================================================
+
+Unused bits of ``FREQ_SCHEDULE`` read as zero.
 
 ``STATUS`` fields: bit 0 active enable, bit 1 commit pending, bit 2 soft
 reset pending, bit 3 reset done, bits 5:4 lock state, bit 6 probe running,
@@ -343,6 +370,14 @@ counter increment and                   the counter is cleared
 soft reset after a commit has started   the commit completes first and sends
 its flush or admission                  its partial word, then the soft reset
                                         starts
+commit during the frequency gain        the commit keeps the lock state and the
+schedule                                step, clears the step count and the
+                                        false-lock run, and the step runs
+                                        again in full; a new ``steps`` at or
+                                        below the step ends state 0 at the
+                                        next window
+soft reset during the frequency gain    the context starts again at step 0
+schedule
 commit while a probe runs               a commit with ``PROBE.enable`` set
                                         restarts the probe with the new
                                         configuration and clears its sum; a
