@@ -516,9 +516,10 @@ test                                         CPU (s)  wall (s)
 
 Every other top-level test took less than 100 s of CPU time over both
 builds. The solo runs are most of ``mode_change``, because each of the
-eleven neighbours is simulated alone for the whole shared run. At this CPU
-time a two-core machine needs about an hour and a half, which was not
-measured.
+eleven neighbours is simulated alone for the whole shared run. On a clean
+clone pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2) the
+whole run passed in 69 minutes 59 seconds of wall time and 139 minutes of
+CPU time.
 
 Gate-level checks
 -----------------
