@@ -368,11 +368,13 @@ refinement (3), timing and phase acquisition (1) and tracking (2). It starts
 in frequency acquisition. The monitor keeps four window sums ``Sr, St, Sc,
 Sm`` of ``c_ref``, ``e_ted``, ``c_phase`` and ``e_mon`` (40 bits,
 saturating), a window count, a hold-off count, the schedule step ``k``
-(3 bits), the step count (jobs in the present step) and the false-lock run
-``r`` (2 bits). When a context starts, the hold-off is 9 and the sums, the
-counts, ``k`` and ``r`` are zero. Any commit that takes effect without
-starting a context does the same except that it keeps ``k``, as it keeps the
-lock state.
+(3 bits), the step count (37 bits, the jobs counted in the present step)
+and the false-lock run ``r`` (2 bits). When a context starts, the hold-off
+is 9 and the sums, the counts, ``k`` and ``r`` are zero. Any commit that
+takes effect without starting a context sets the hold-off to 9 and clears
+the sums, the window count and ``r``. It keeps the lock state and the step
+count, and it keeps ``k`` limited to the new ``steps``
+(``k = min(k, steps)``).
 
 For job ``n`` the monitor reads the lock state ``L`` and the step ``k``
 before the update, and the loop filters of job ``n`` use both. Then:
@@ -381,25 +383,33 @@ before the update, and the loop filters of job ``n`` use both. Then:
 2. If the hold-off is non-zero it is decremented and the errors are ignored.
    This applies to every job, including jobs ``n < 6``.
 3. Otherwise, for jobs ``n >= 6``, the four values are added to the sums
-   and the count is incremented. In state 0, while ``k < steps``, the step
-   count is incremented as well, and when it reaches the length of step
-   ``k`` the step advances (``k + 1``) and the step count is cleared. When
-   the window count reaches the window length ``W`` the window is judged,
-   and the sums and count are cleared.
+   and the window count is incremented. If ``L`` is 0, the step count is
+   incremented too, unless the schedule is complete. When the step count
+   is then at least the length of step ``k`` and ``k < steps``, the step
+   advances (``k + 1``) and the step count is cleared. When ``k = steps``
+   the step count stops at the length of that step, which completes the
+   schedule.
+4. When the window count reaches the window length ``W`` the window is
+   judged with the step and step count after item 3, and the sums and
+   window count are cleared.
 
-The length of step ``k`` is ``step_length * 2^(k * length_shift)`` jobs.
-A step of length zero ends at its first counted job. ``steps``,
-``step_length`` and ``length_shift`` are fields of ``FREQ_SCHEDULE``.
+The length of step ``k`` is ``max(1, step_length) * 2^(k * length_shift)``
+counted jobs, at most ``65,535 * 2^21``, which the step count holds. The
+schedule is complete when ``k >= steps`` and the step count is at least the
+length of step ``k``. ``steps``, ``step_length`` and ``length_shift`` are
+fields of ``FREQ_SCHEDULE``. The reset value of the register, zero, gives a
+schedule of one step of one job, which is complete after the first counted
+job.
 
 A window is judged with four conditions. The thresholds are the channel's
 32-bit registers. ``freq_threshold``, ``phase_threshold``, ``false_high``
 and ``false_low`` are signed and are sign-extended to 40 bits,
 ``timing_threshold`` is unsigned and is zero-extended, and every comparison
-is made on 40-bit signed values. A signed threshold of ``0x80000000`` makes
-its condition true for any sum of ``-2^31`` or more, which waives the
-condition. The quaternary loop files judge lock on both statistics and waive
-only the phase threshold of the noncoherent build, where the condition is
-true anyway.
+is made on 40-bit signed values. A frequency or phase threshold of
+``0x80000000`` makes its condition true for any sum of ``-2^31`` or more,
+which waives the condition. The quaternary loop files judge lock on both
+statistics and waive only the phase threshold of the noncoherent build,
+where the condition is true anyway.
 
 ================  ===========================================================
 condition         rule
@@ -416,19 +426,21 @@ The false-lock band is signed, because the monitor sum of a channel locked
 at the true point has a bias of its own that depends on the pulses of the
 TED and the monitor, and a timing false lock sits on one known side of it.
 ``false_high = T`` and ``false_low = -T`` give the magnitude rule
-``|Sm| >= T``. ``false_high = 0x7FFFFFFF`` with ``false_low = 0x80000000``
-turns the condition off for any sum within 32 bits.
+``|Sm| >= T`` for every ``T`` up to ``2^31 - 1`` and every sum with
+``|Sm| < 2^31 - 1``. The pair ``false_high = 0x7FFFFFFF``,
+``false_low = 0x80000000`` shows false lock only for sums at or beyond
+those limits, which needs a window of at least 256 jobs with errors near
+their saturation. When ``false_high <= false_low`` every timing-good window
+shows false lock.
 
 The first row of the following table that matches the state and the
 conditions decides the result. ``R`` is ``reseed_windows`` (``LOCK_WINDOW``
-bits 17:16), read as 1 when it is 0. In state 2, a window that shows false
-lock increments ``r`` and re-seeds only when ``r`` then reaches ``R``.
+bits 17:16), read as 1 when it is 0.
 
 =========  ========================================  =========================
 state      condition                                 result
 =========  ========================================  =========================
-0          ``k >= steps``                            state 3
-0          ``k < steps``                             state 0
+0          schedule complete                         state 3
 3          false lock                                re-seed, state 3
 3          frequency good                            state 1
 1          false lock                                re-seed, state 1
@@ -441,17 +453,27 @@ state      condition                                 result
 2          not timing good or not phase good         loss event, state 1
 =========  ========================================  =========================
 
-Any other combination leaves the state unchanged. After every judged window,
-``r`` is ``r + 1`` when the window showed false lock in state 2 and the state
-stays 2, and zero otherwise. Every transition into state 0 clears ``k`` and
-the step count, so a channel that falls back to frequency acquisition runs
-the whole schedule again. A channel in state 1
+Any other combination leaves the state unchanged. A window judged in state
+2 that leaves the channel in state 2 sets ``r`` to ``r + 1`` when it shows
+false lock and to ``max(0, r - 1)`` when it does not, so a false lock that
+shows in most windows still reaches ``R``, while a locked channel whose
+monitor sum leaves the band in a rare window does not. Every other judged
+window sets ``r`` to zero. ``R`` applies in tracking only. In states 3 and
+1 the channel has not passed the lock conditions yet, a false-lock window
+there most likely comes from a timing false lock, and a re-seed costs only a
+pull-in. A transition from state 1 or 2 into state 0 clears ``k`` and the
+step count, so a channel that falls back to frequency acquisition runs the
+whole schedule again from the acquisition gain.
+
+A channel in state 1
 whose phase loop has not pulled in returns to state 3, so the FDD refines
 the estimate again before it is held. State 0 lasts until the first window
-that ends at or after the last step has begun, and it never re-seeds,
-because its windows run the FDD at the acquisition gains and their TED sums
-carry little information. With ``steps = 0`` it lasts exactly one window.
-State 3 lasts until a window is frequency good. No
+end at which the schedule is complete, and it never re-seeds, because its
+windows run the FDD at the acquisition gains and their TED sums carry
+little information. With ``FREQ_SCHEDULE`` zero it lasts exactly one
+window. State 3 lasts until a window is frequency good, so a carrier step
+after the schedule that the tracking gain cannot pull in keeps the channel
+in state 3 until a commit that starts a context or a soft reset. No
 window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
 decisions and hence on the carrier phase, which no loop tracks in that state.
 A re-seed adds the
@@ -464,11 +486,13 @@ hold-off therefore covers jobs ``n + 1`` to ``n + 9`` and the next window
 starts with job ``n + 10``. The window length must be at least 16, which
 exceeds this delay. Re-seeds happen at most once every ``W + 9`` jobs.
 
-Because every transition happens at the end of a window, a loss of lock that
-lasts from job ``n`` onward is reported by the end of the second window that
-starts after ``n``, at most ``2 W + 9`` jobs later. A false lock in tracking
-is reported by the end of window ``R + 1`` after ``n``, at most
-``(R + 1) W + 9`` jobs later.
+Because every transition happens at the end of a window, a loss of lock
+that lasts from job ``n`` onward is reported by the end of the first window
+that starts after ``n``, at most ``2 W + 9`` jobs later, where the 9 is the
+hold-off of a commit or re-seed just before ``n``. A timing false lock in
+tracking that passes every other condition is reported by the end of the
+``R``-th window that starts after ``n``, at most ``(R + 1) W + 9`` jobs
+later.
 
 S-curve probe
 ~~~~~~~~~~~~~
@@ -477,8 +501,11 @@ A commit with the probe enabled starts a probe with the new configuration.
 From the first job of that configuration, the probe adds the selected error
 (TED, PED, FDD or monitor TED) of every job ``n >= 6`` to a 48-bit sum until
 it has added ``probe_length`` errors. While it runs, the monitor is frozen
-(no window updates, no state change, no re-seed) and the selected loop makes
-no update. When it completes, the sum is held for software, the probe-done
+(no window updates, no step count, no state change, no re-seed) and the
+selected loop makes no update. A probe that does not select the FDD leaves
+the frequency loop running at the gain of its present step, so that step
+lasts longer by the length of the probe. A probe starts with a commit,
+which clears ``r``. When it completes, the sum is held for software, the probe-done
 event is raised and the loops and monitor resume.
 
 Loop filters
@@ -490,10 +517,10 @@ use their acquisition gains in lock states 0, 3 and 1 and their tracking
 gains in state 2. The frequency loop uses its tracking gain in states 3, 1
 and 2. In state 0 it uses the mantissa of its acquisition gain with the
 shift ``min(31, s_acq + k * step_shift)``, where ``k`` is the schedule step
-of the job and ``step_shift`` a field of ``FREQ_SCHEDULE``. The frequency
-gain therefore starts at the acquisition gain and falls by a factor of
-``2^step_shift`` with each step, and the phase loop starts only once the
-last step has run for at least the rest of a window. Its error ``e_freq``
+read by the job and ``step_shift`` a field of ``FREQ_SCHEDULE``. The
+frequency gain therefore starts at the acquisition gain and falls by a
+factor of ``2^step_shift`` with each step, and the phase loop starts only
+once the last step has run for its whole length. Its error ``e_freq``
 depends on the lock state and the build:
 
 =========  ==================  ==================
@@ -544,8 +571,9 @@ Acquisition
 -----------
 
 A channel acquires by walking through its lock states. In frequency
-acquisition (state 0) the FDD runs at its acquisition gain for one window,
-with the timing loop at its acquisition gain and the phase loop off. In
+acquisition (state 0) the FDD runs at its acquisition gain, stepped down by
+the frequency gain schedule, for at least one window, with the timing loop
+at its acquisition gain and the phase loop off. In
 frequency refinement (state 3) the FDD continues at its tracking gain while
 the second-order phase loop pulls in at its acquisition gain, so the phase
 integrator takes up the residual that the FDD leaves. The first window with
@@ -588,16 +616,19 @@ frequency gain schedule of state 0 bridges the two. The first step runs at
 the acquisition gain and pulls the word in from the initial offset. Each
 later step narrows the loop by ``2^step_shift``, and its pull-in covers the
 jitter that the step before it leaves. The hand-off to state 3 and the
-phase loop comes at the first window end after the last step has begun.
-``length_shift`` lets each step last longer than the one before, in
-proportion to the time constant of its loop when it equals ``step_shift``.
-Every loss back to state 0 starts the schedule again from the acquisition
-gain. With ``steps = 0`` state 0 is one window at the acquisition gain, as
-the GMSK loop files use it.
+phase loop comes at the first window end after the last step has run for
+its whole length. ``length_shift`` lets each step last longer than the one
+before, in proportion to the time constant of its loop when it equals
+``step_shift``. Every loss back to state 0 starts the schedule again from
+the acquisition gain, so a locked channel that loses lock on one window with
+a low ``c_ref`` spends the whole schedule before it can lock again. With
+``FREQ_SCHEDULE`` zero state 0 is one window at the acquisition gain, as the
+GMSK loop files use it.
 
 From a carrier offset of a quarter of the symbol rate the FDD word reaches
-its noise floor about 160 symbols after the context starts, so the window
-must be at least 160 symbols long for state 0 to converge. The loop files use
+its noise floor about 160 symbols after the context starts, so with
+``FREQ_SCHEDULE`` zero the window must be at least 160 symbols long for
+state 0 to converge. The loop files use
 256 symbols or more.
 
 Pull-in range
@@ -675,9 +706,11 @@ GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 5e-4  none        12,800      w
 In the noncoherent build the tracking frequency bandwidth is that of the FDD
 in state 3. The same gain gives the ``e_vq`` loop of states 1 and 2 a
 bandwidth of 4.9e-3 for GMSK, 2.2e-3 for 2RC and 2.2e-4 for 3RC. The
-false-lock threshold is 327,680 for coherent 3RC and 245,760 for noncoherent
-3RC, whose monitor uses pulse 1, 46,592 for noncoherent 2RC and
-``0xFFFFFFFF`` otherwise. The re-seed jump is one input sample
+false-lock threshold ``T`` is 327,680 for coherent 3RC and 245,760 for
+noncoherent 3RC, whose monitor uses pulse 1, and 46,592 for noncoherent 2RC.
+The loop files write it as the band ``false_high = T``, ``false_low = -T``
+and give the pair ``0x7FFFFFFF``, ``0x80000000`` in the other modes, with
+``reseed_windows`` 1 and ``FREQ_SCHEDULE`` zero in every mode. The re-seed jump is one input sample
 (``0x10000``), except in noncoherent 2RC, where it is half a symbol. 3RC
 uses ``2e-2`` for its second-order phase acquisition gains and ``4e-2`` for
 the first-order one. The GMSK thresholds are about a quarter of the

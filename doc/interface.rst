@@ -237,7 +237,7 @@ bits     field             meaning
                            each step
 9:8      ``length_shift``  each step lasts ``2^length_shift`` times as long
                            as the one before
-31:16    ``step_length``   jobs in the first step
+31:16    ``step_length``   counted jobs in the first step, 0 read as 1
 =======  ================  ==================================================
 
 Unused bits of ``FREQ_SCHEDULE`` read as zero.
@@ -302,7 +302,7 @@ exceed 128,000 ksym/s or 512,000 kS/s, where a channel's input rate is
 ``floor(SYMRATE * SPS / 4096)``. The ranges are: ``SYMRATE`` 50 to 10,000,
 ``SPS`` 0x4000 to 0x8000, at most three distinct pulses among the TED mask,
 the FDD pulse and the monitor pulse, ``RESEED_JUMP`` at most ``8 * SPS``
-(half a symbol), ``LOCK_WINDOW`` at least 16, and in the header of the
+(half a symbol), ``LOCK_WINDOW`` bits 15:0 at least 16, and in the header of the
 selected profile a bits-per-symbol value of 1 or 2 and a number of states
 from 1 to 16. Ranges are checked only when the new configuration has
 ``enable`` set. When several reasons apply, the range reasons are reported
@@ -370,12 +370,12 @@ counter increment and                   the counter is cleared
 soft reset after a commit has started   the commit completes first and sends
 its flush or admission                  its partial word, then the soft reset
                                         starts
-commit during the frequency gain        the commit keeps the lock state and the
-schedule                                step, clears the step count and the
-                                        false-lock run, and the step runs
-                                        again in full; a new ``steps`` at or
-                                        below the step ends state 0 at the
-                                        next window
+commit during the frequency gain        a commit that does not start a context
+schedule                                keeps the lock state, the step count
+                                        and the step, limited to the new
+                                        ``steps``, and clears the false-lock
+                                        run; a commit that starts a context
+                                        restarts the schedule at step 0
 soft reset during the frequency gain    the context starts again at step 0
 schedule
 commit while a probe runs               a commit with ``PROBE.enable`` set
