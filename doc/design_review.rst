@@ -5,7 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added
 cases 12 to 14. The redesign of acquisition and lock detection was reviewed
 the same way before its RTL was written, which added cases 15 to 22. A
-review of the RTL found the control faults in cases 23 to 28. Each row
+review of the RTL found the control faults in cases 23 to 28. The signed
+false-lock band, the tracking re-seed run and the frequency gain schedule
+were reviewed before their RTL, which added cases 29 to 46. Cases 47 and 48 were worked through the
+rules and showed no fault, and are kept with the tests that cover them. Each row
 gives the failing case, its severity, the fix now in the specification, and
 the test or run that covers it. The status of each
 covering test in the current tree is listed in the README.
@@ -257,3 +260,151 @@ covering test in the current tree is listed in the README.
      - Admission refuses such a commit with reason 8 (profile header out of
        range).
      - ``test-top`` ``profile_header``
+   * - 29
+     - A step ends on the job that also ends a window. One reading judges
+       the window with the new step, so the last and narrowest step runs on
+       no job at all. The other judges it with the old step and adds a
+       window.
+     - high
+     - The step update comes before the judgement, which uses the updated
+       step and count. The last step has a length of its own, and state 0
+       ends at the first window end at which that step has run for its
+       whole length.
+     - ``unit-loops`` schedule scenarios, ``unit-model``
+   * - 30
+     - With a step longer than the window, the row that keeps state 0 at a
+       window end could be read as a transition into state 0, which clears
+       the step, so the schedule never ends.
+     - high
+     - Only a transition from state 1 or 2 into state 0 clears the step and
+       its count. State 0 has one row, and the state is otherwise
+       unchanged.
+     - ``unit-loops`` schedule scenarios
+   * - 31
+     - The loop settings still gave ``0xFFFFFFFF`` as the false-lock
+       threshold, which reads as -1 in the signed ``FALSE_HIGH``, so every
+       timing-good window would re-seed.
+     - high
+     - The loop files write every threshold as the band ``(T, -T)`` and the
+       never-value as the pair ``0x7FFFFFFF``, ``0x80000000``, with
+       ``reseed_windows`` and ``FREQ_SCHEDULE`` per mode.
+     - ``make coefficients``, ``unit-signal``, every top-level test
+   * - 32
+     - The band ``(T, -T)`` was said to equal the magnitude rule exactly,
+       but it differs for sums at or beyond ``2^31 - 1`` and has no pair
+       for ``T >= 2^31``.
+     - high
+     - The text gives the range in which both rules agree and the sums at
+       which the off pair still fires.
+     - ``unit-model`` band operators
+   * - 33
+     - A commit check of ``LOCK_WINDOW`` at least 16 reads a register that
+       now also holds ``reseed_windows``, so a window of 8 with ``R = 1``
+       could pass.
+     - high
+     - The check is on bits 15:0.
+     - ``test-top`` ``reconfigure`` (a window of 8 with ``R = 1``)
+   * - 34
+     - The waiver sentence of the signed thresholds covered the band, where
+       ``0x80000000`` forces false lock.
+     - medium
+     - The waiver is stated for the frequency and phase thresholds only,
+       and the band has its own off pair.
+     - ``unit-model`` band operators
+   * - 35
+     - ``false_high <= false_low`` had no stated outcome.
+     - medium
+     - Every timing-good window then shows false lock, as ``T = 0`` did
+       before.
+     - ``unit-loops`` band edges
+   * - 36
+     - A locked channel with a heavy-tailed monitor sum is still re-seeded
+       on one window in states 3 and 1.
+     - medium
+     - ``R`` applies in tracking only, and the text gives the reason. A re-
+       seed before lock costs a pull-in.
+     - ``unit-signal`` ``hold_2rc_nc``
+   * - 37
+     - With ``R = 2`` a false lock whose windows alternate in and out of
+       the band is never re-seeded.
+     - medium
+     - ``r`` counts up on a false-lock window and down on a clean one in
+       tracking, so a false lock that shows in most windows still reaches
+       ``R``.
+     - ``unit-loops`` run scenarios, ``unit-model``
+   * - 38
+     - The loss-report bounds named the second window after the loss while
+       the job bound fits the first, and the bound of a false lock with ``R
+       = 3`` was not given.
+     - medium
+     - The text gives the first window after the loss, ``2 W + 9`` jobs,
+       and ``(R + 1) W + 9`` for a false lock in tracking.
+     - ``test-top`` ``frequency_step``, ``phase_step``
+   * - 39
+     - A commit that lowers ``steps`` below the present step leaves a gain
+       that the new configuration cannot produce.
+     - medium
+     - A commit limits the step to the new ``steps``.
+     - ``unit-loops`` commit scenarios
+   * - 40
+     - Commits more often than one step would hold state 0 at one step
+       forever, because a commit cleared the step count.
+     - medium
+     - A commit that does not start a context keeps the step count.
+     - ``unit-loops`` commit scenarios
+   * - 41
+     - The interface row on a commit during the schedule did not exclude a
+       commit that starts a context.
+     - medium
+     - The row separates the two commits.
+     - ``unit-loops`` commit scenarios
+   * - 42
+     - The width of the step count was not given, and a 16- or 32-bit count
+       never reaches the longest step.
+     - medium
+     - The count is 37 bits, which holds ``65,535 * 2^21``.
+     - ``unit-loops`` long steps
+   * - 43
+     - A carrier step after the schedule that the tracking gain cannot pull
+       in keeps the channel in state 3, which has no row back to state 0.
+     - medium
+     - None in this release. The behaviour is stated and listed as a known
+       issue.
+     - listed in the README known issues
+   * - 44
+     - A locked channel that loses lock on one window with a low ``c_ref``
+       runs the whole schedule again.
+     - medium
+     - None. The cost is stated.
+     - ``test-top`` ``frequency_step``
+   * - 45
+     - A band placed around a locked bias can show false lock on noise in
+       about half its windows, and the noise-only results were measured
+       under the magnitude rule.
+     - medium
+     - The band is chosen with the noise sum in mind, and the noise-only
+       runs use the loop files' band.
+     - ``test-top`` ``noise_only_3rc``, ``unit-signal`` ``noise_3rc``
+   * - 46
+     - The effect of a running probe on the schedule and on ``r`` was not
+       stated, and the meaning of ``step_length`` 0 was unclear.
+     - low
+     - The probe freezes the step count and a commit clears ``r``.
+       ``step_length`` 0 is read as 1.
+     - ``unit-loops`` probe scenarios
+   * - 47
+     - A timing false lock at each quaternary false point, with the monitor
+       sum on one side of the band in every window, in states 3, 1 and 2.
+       Coherent 3RC at its false point also fails ``c_phase``, so it is
+       lost to state 1 on the first window and re-seeded there.
+     - none
+     - None needed.
+     - ``target-false-lock``, ``target-false-lock-rtl``, ``unit-signal``
+       ``lock_point_2rc_nc`` and ``hold_3rc_nc``
+   * - 48
+     - A soft reset in the middle of the schedule, and a frequency step
+       while the schedule runs, which the later and narrower steps pull in
+       as they would the initial offset.
+     - none
+     - None needed.
+     - ``unit-loops`` context-start scenarios, ``test-top`` ``soft_reset``
