@@ -384,9 +384,10 @@ before the update, and the loop filters of job ``n`` use both. Then:
    This applies to every job, including jobs ``n < 6``.
 3. Otherwise, for jobs ``n >= 6``, the four values are added to the sums
    and the window count is incremented. If ``L`` is 0, the step count is
-   incremented too, unless the schedule is complete. When the step count
-   is then at least the length of step ``k`` and ``k < steps``, the step
-   advances (``k + 1``) and the step count is cleared. When ``k = steps``
+   incremented too, unless the schedule is complete, and when it is then
+   at least the length of step ``k`` and ``k < steps``, the step advances
+   (``k + 1``) and the step count is cleared. In other states the step and
+   its count do not change. When ``k = steps``
    the step count stops at the length of that step, which completes the
    schedule.
 4. When the window count reaches the window length ``W`` the window is
