@@ -87,6 +87,29 @@ uint32_t number(const std::map<std::string, uint32_t> &loop, const std::string &
   return found->second;
 }
 
+uint32_t number_or(const std::map<std::string, uint32_t> &loop, const std::string &key, uint32_t fallback) {
+  auto found = loop.find(key);
+  return found == loop.end() ? fallback : found->second;
+}
+
+// loop files from before the signed band give a magnitude, and its never-value is the widest band
+void set_false_band(pg::Config &config, const std::map<std::string, uint32_t> &loop) {
+  if (loop.count("threshold_false_high")) {
+    config.reg[pg::REG_FALSE_HIGH] = number(loop, "threshold_false_high");
+    config.reg[pg::REG_FALSE_LOW] = number(loop, "threshold_false_low");
+    return;
+  }
+  const uint32_t magnitude = number(loop, "threshold_false");
+  if (magnitude == 0xFFFFFFFFu) {
+    config.reg[pg::REG_FALSE_HIGH] = 0x7FFFFFFFu;
+    config.reg[pg::REG_FALSE_LOW] = 0x80000000u;
+    return;
+  }
+  if (magnitude > 0x7FFFFFFFu) fail("threshold_false beyond the signed band");
+  config.reg[pg::REG_FALSE_HIGH] = magnitude;
+  config.reg[pg::REG_FALSE_LOW] = uint32_t(-int64_t(magnitude));
+}
+
 // coherent GMSK settings at four samples per symbol, as the top-level bench programs them
 pg::Config gmsk_config(const std::map<std::string, uint32_t> &loop, unsigned profile) {
   pg::Config config;
@@ -107,11 +130,12 @@ pg::Config gmsk_config(const std::map<std::string, uint32_t> &loop, unsigned pro
   config.reg[pg::REG_GAIN_PHASE_TRK] = number(loop, "gain_phase2_bt0.01");
   config.reg[pg::REG_GAIN_PHINT_ACQ] = number(loop, "gain_phint2_bt0.01");
   config.reg[pg::REG_GAIN_PHINT_TRK] = number(loop, "gain_phint2_bt0.01");
-  config.reg[pg::REG_LOCK_WINDOW] = number(loop, "lock_window");
+  config.reg[pg::REG_LOCK_WINDOW] = number(loop, "lock_window") | number_or(loop, "reseed_windows", 1) << 16;
   config.reg[pg::REG_FREQ_THRESHOLD] = number(loop, "threshold_freq");
   config.reg[pg::REG_TIMING_THRESHOLD] = number(loop, "threshold_timing");
   config.reg[pg::REG_PHASE_THRESHOLD] = number(loop, "threshold_phase");
-  config.reg[pg::REG_FALSE_THRESHOLD] = number(loop, "threshold_false");
+  set_false_band(config, loop);
+  config.reg[pg::REG_FREQ_SCHEDULE] = number_or(loop, "freq_schedule", 0);
   return config;
 }
 

@@ -112,7 +112,6 @@ int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight) {
   return sat(std::abs(ci) - ((int64_t(weight) * std::abs(cq)) >> 3), 24);
 }
 
-// the frequency and phase thresholds are signed, the timing and false-lock thresholds unsigned
 LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config) {
   const auto signed_threshold = [&](unsigned index) { return int64_t(int32_t(config.reg[index])); };
   const auto unsigned_threshold = [&](unsigned index) { return int64_t(uint64_t(config.reg[index])); };
@@ -120,16 +119,20 @@ LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Conf
   c.frequency_good = sums.reference >= signed_threshold(REG_FREQ_THRESHOLD);
   c.phase_good = !coherent || sums.phase >= signed_threshold(REG_PHASE_THRESHOLD);
   c.timing_good = std::abs(sums.timing) < unsigned_threshold(REG_TIMING_THRESHOLD);
-  c.false_lock = std::abs(sums.monitor) >= unsigned_threshold(REG_FALSE_THRESHOLD) && c.timing_good;
+  const bool high = sums.monitor >= signed_threshold(REG_FALSE_HIGH);
+  const bool low = sums.monitor <= signed_threshold(REG_FALSE_LOW);
+  c.false_lock = (high || low) && c.timing_good;
   return c;
 }
 
-Judgement judge(unsigned state, const LockConditions &c) {
+Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete, unsigned run,
+                unsigned reseed_windows) {
   Judgement j;
   j.state = state;
+  const unsigned windows = reseed_windows ? reseed_windows : 1;
   switch (state) {
     case 0:
-      j.state = 3;
+      if (schedule_complete) j.state = 3;
       break;
     case 3:
       if (c.false_lock) {
@@ -151,7 +154,7 @@ Judgement judge(unsigned state, const LockConditions &c) {
       }
       break;
     case 2:
-      if (c.false_lock) {
+      if (c.false_lock && run + 1 >= windows) {
         j.reseed = true;
         j.loss = true;
         j.state = 1;
@@ -164,7 +167,16 @@ Judgement judge(unsigned state, const LockConditions &c) {
       }
       break;
   }
+  if (state == 2 && j.state == 2)
+    j.run = c.false_lock ? run + 1 : (run ? run - 1 : 0);
+  else
+    j.run = 0;
   return j;
+}
+
+uint32_t scheduled_gain(uint32_t gain_register, unsigned step, unsigned step_shift) {
+  const unsigned shift = std::min(31u, ((gain_register >> 16) & 31) + step * step_shift);
+  return (gain_register & 0xFFFF) | (shift << 16);
 }
 
 int16_t Profile::tap(unsigned pulse, unsigned t) const {
@@ -196,12 +208,33 @@ std::string Profile::check() const {
   return "";
 }
 
+uint32_t register_mask(unsigned index) {
+  static const std::array<uint32_t, CONFIG_REGISTERS> mask = {
+      0x0F1FFFF7u, 0x0000FFFFu, 0x0000FFFFu, 0xFFFFFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu,
+      0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x0003FFFFu, 0xFFFFFFFFu,
+      0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u, 0xFFFFFFFFu, 0xFFFF0337u};
+  return index < CONFIG_REGISTERS ? mask[index] : 0;
+}
+
+uint32_t register_reset(unsigned index) {
+  switch (index) {
+    case REG_SPS:
+      return 0x4000;
+    case REG_LOCK_WINDOW:
+      return 64;
+    case REG_FREQ_THRESHOLD:
+    case REG_PHASE_THRESHOLD:
+    case REG_FALSE_HIGH:
+      return 0x7FFFFFFFu;
+    case REG_FALSE_LOW:
+      return 0x80000000u;
+    default:
+      return 0;
+  }
+}
+
 Config::Config() {
-  reg[REG_SPS] = 0x4000;
-  reg[REG_LOCK_WINDOW] = 64;
-  reg[REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
-  reg[REG_PHASE_THRESHOLD] = 0x7FFFFFFFu;
-  reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+  for (unsigned r = 0; r < CONFIG_REGISTERS; ++r) reg[r] = register_reset(r);
 }
 
 bool Config::starts_context(const Config &before) const {
@@ -465,15 +498,30 @@ bool ChannelModel::monitor(const Errors &errors, bool valid, JobTrace &job_trace
   sums_.timing = sat(sums_.timing + errors.ted, 40);
   sums_.phase = sat(sums_.phase + errors.c_phase, 40);
   sums_.monitor = sat(sums_.monitor + errors.monitor, 40);
-  if (++window_count_ < config_.lock_window()) return false;
 
+  // frequency schedule
+  if (lock_ == 0) {
+    if (!schedule_complete()) ++step_count_;
+    if (step_index_ < config_.freq_steps() && step_count_ >= config_.freq_step_jobs(step_index_)) {
+      ++step_index_;
+      step_count_ = 0;
+    }
+  }
+
+  if (++window_count_ < config_.lock_window()) return false;
   job_trace.judged = true;
   job_trace.window = sums_;
   job_trace.conditions = lock_conditions(coherent_, sums_, config_);
   sums_ = WindowSums{};
   window_count_ = 0;
-  const Judgement result = judge(lock_, job_trace.conditions);
+  const Judgement result =
+      judge(lock_, job_trace.conditions, schedule_complete(), false_run_, config_.reseed_windows());
+  if (result.state == 0 && lock_ != 0) {
+    step_index_ = 0;
+    step_count_ = 0;
+  }
   lock_ = result.state;
+  false_run_ = result.run;
   locks_ += result.lock;
   losses_ += result.loss;
   if (result.reseed) {
@@ -483,7 +531,7 @@ bool ChannelModel::monitor(const Errors &errors, bool valid, JobTrace &job_trace
   return result.reseed;
 }
 
-LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid, bool reseed) {
+LoopOutputs ChannelModel::loops(unsigned lock, unsigned step, const Errors &errors, bool valid, bool reseed) {
   if (lock == 0) integrator_ = 0;
   LoopOutputs out;
   out.nu = nu_;
@@ -491,6 +539,8 @@ LoopOutputs ChannelModel::loops(unsigned lock, const Errors &errors, bool valid,
   if (!valid) return out;
 
   const auto gain = [&](unsigned acquire_reg, int64_t e) {
+    if (acquire_reg == REG_GAIN_FREQ_ACQ && lock == 0)
+      return loop_gain(e, scheduled_gain(config_.reg[REG_GAIN_FREQ_ACQ], step, config_.freq_step_shift()));
     const bool tracking = acquire_reg == REG_GAIN_FREQ_ACQ ? lock != 0 : lock == 2;
     return loop_gain(e, config_.reg[tracking ? acquire_reg + 1 : acquire_reg]);
   };
@@ -552,11 +602,17 @@ void ChannelModel::start_probe() {
   }
 }
 
+bool ChannelModel::schedule_complete() const {
+  return step_index_ >= config_.freq_steps() && step_count_ >= config_.freq_step_jobs(step_index_);
+}
+
 void ChannelModel::commit(const Config &config) {
   config_ = config;
   holdoff_ = 9;
   sums_ = WindowSums{};
   window_count_ = 0;
+  step_index_ = std::min(step_index_, config_.freq_steps());
+  false_run_ = 0;
   if (config_.probe_enable()) start_probe();
 }
 
@@ -616,9 +672,12 @@ bool ChannelModel::step() {
 
   // monitor, loops and probe
   const unsigned lock = lock_;
+  const unsigned step = step_index_;
+  const uint64_t count = step_count_;
+  const unsigned run = false_run_;
   const bool probing = probe_running_;
   const bool reseed = monitor(errors, valid, job_trace);
-  const LoopOutputs out = loops(lock, errors, valid, reseed);
+  const LoopOutputs out = loops(lock, step, errors, valid, reseed);
   loop_out_.push_back(out);
   if (probing && valid) {
     const int64_t selected[4] = {errors.ted, errors.ped, errors.fdd, errors.monitor};
@@ -630,6 +689,9 @@ bool ChannelModel::step() {
   }
 
   job_trace.lock_state = lock;
+  job_trace.schedule_step = step;
+  job_trace.step_count = count;
+  job_trace.false_run = run;
   job_trace.reseed = reseed;
   job_trace.loop = out;
   if (trace_on_) trace_.push_back(job_trace);

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <string>
@@ -65,11 +66,17 @@ enum Register : unsigned {
   REG_FREQ_THRESHOLD,
   REG_TIMING_THRESHOLD,
   REG_PHASE_THRESHOLD,
-  REG_FALSE_THRESHOLD,
+  REG_FALSE_HIGH,
   REG_RESEED_JUMP,
   REG_PROBE,
+  REG_FALSE_LOW,
+  REG_FREQ_SCHEDULE,
   CONFIG_REGISTERS
 };
+
+// implemented bits and reset value of each configuration register
+uint32_t register_mask(unsigned index);
+uint32_t register_reset(unsigned index);
 
 // shadow or active configuration of one channel, as register words
 struct Config {
@@ -77,6 +84,8 @@ struct Config {
 
   Config();
   uint32_t &at_offset(uint32_t offset) { return reg[offset / 4]; }
+  // register write as the APB sees it, unused bits dropped
+  void write(uint32_t offset, uint32_t data) { reg[offset / 4] = data & register_mask(offset / 4); }
 
   bool enable() const { return reg[REG_CTRL] & 1; }
   unsigned profile() const { return (reg[REG_CTRL] >> 1) & 3; }
@@ -91,10 +100,21 @@ struct Config {
   uint32_t sps() const { return reg[REG_SPS] & 0xFFFF; }
   uint32_t freq_init() const { return reg[REG_FREQ_INIT]; }
   uint32_t lock_window() const { return reg[REG_LOCK_WINDOW] & 0xFFFF; }
+  unsigned reseed_windows() const { return (reg[REG_LOCK_WINDOW] >> 16) & 3; }
+  unsigned reseed_run_length() const { return reseed_windows() ? reseed_windows() : 1; }
+  int32_t false_high() const { return int32_t(reg[REG_FALSE_HIGH]); }
+  int32_t false_low() const { return int32_t(reg[REG_FALSE_LOW]); }
   uint32_t reseed_jump() const { return reg[REG_RESEED_JUMP] & 0x7FFFF; }
   bool probe_enable() const { return reg[REG_PROBE] & 1; }
   unsigned probe_select() const { return (reg[REG_PROBE] >> 1) & 3; }
   unsigned probe_length() const { return reg[REG_PROBE] >> 16; }
+  unsigned freq_steps() const { return reg[REG_FREQ_SCHEDULE] & 7; }
+  unsigned freq_step_shift() const { return (reg[REG_FREQ_SCHEDULE] >> 4) & 3; }
+  unsigned freq_length_shift() const { return (reg[REG_FREQ_SCHEDULE] >> 8) & 3; }
+  uint32_t freq_step_length() const { return reg[REG_FREQ_SCHEDULE] >> 16; }
+  uint64_t freq_step_jobs(unsigned step) const {
+    return uint64_t(std::max(1u, freq_step_length())) << (step * freq_length_shift());
+  }
   uint32_t input_rate() const { return uint32_t((uint64_t(symrate()) * sps()) / 4096); }
 
   bool starts_context(const Config &before) const;
@@ -148,13 +168,18 @@ struct Judgement {
   bool lock = false;
   bool loss = false;
   bool reseed = false;
+  unsigned run = 0;
 };
 
 int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq, unsigned weight);
 int64_t quadrature_correlation(const Cplx &reference, int64_t yi, int64_t yq);
 int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight);
 LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config);
-Judgement judge(unsigned state, const LockConditions &conditions);
+// reseed_windows is the field as written, so zero counts as one
+Judgement judge(unsigned state, const LockConditions &conditions, bool schedule_complete = true, unsigned run = 0,
+                unsigned reseed_windows = 1);
+// acquisition frequency gain with the shift of schedule step k
+uint32_t scheduled_gain(uint32_t gain_register, unsigned step, unsigned step_shift);
 
 struct LoopOutputs {
   int64_t delta = 0;
@@ -173,7 +198,11 @@ struct JobTrace {
   std::array<unsigned, 4> depth_one_angle{};
   Errors errors{};
   bool errors_valid = false;
+  // lock state, schedule step and false-lock run as the job reads them
   unsigned lock_state = 0;
+  unsigned schedule_step = 0;
+  uint64_t step_count = 0;
+  unsigned false_run = 0;
   bool judged = false;
   WindowSums window{};
   LockConditions conditions{};
@@ -206,6 +235,10 @@ class ChannelModel {
   const std::vector<uint8_t> &decisions() const { return decisions_; }
   const std::vector<Beat> &beats() const { return beats_; }
   unsigned lock_state() const { return lock_; }
+  unsigned schedule_step() const { return step_index_; }
+  uint64_t step_count() const { return step_count_; }
+  bool schedule_complete() const;
+  unsigned false_run() const { return false_run_; }
   uint64_t slips() const { return slips_; }
   uint64_t locks() const { return locks_; }
   uint64_t losses() const { return losses_; }
@@ -235,7 +268,7 @@ class ChannelModel {
   void viterbi(int64_t symbol, const FilterOutputs &fresh, JobTrace &job_trace);
   Errors detectors(const FilterOutputs &fresh);
   bool monitor(const Errors &errors, bool valid, JobTrace &job_trace);
-  LoopOutputs loops(unsigned lock, const Errors &errors, bool valid, bool reseed);
+  LoopOutputs loops(unsigned lock, unsigned step, const Errors &errors, bool valid, bool reseed);
   void emit(uint8_t decision);
 
   bool coherent_;
@@ -274,6 +307,9 @@ class ChannelModel {
   WindowSums sums_{};
   unsigned window_count_ = 0;
   unsigned holdoff_ = 9;
+  unsigned step_index_ = 0;
+  uint64_t step_count_ = 0;
+  unsigned false_run_ = 0;
 
   uint32_t nu_;
   uint32_t theta_ = 0;

@@ -1,7 +1,9 @@
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "pg_model.h"
 
@@ -165,7 +167,9 @@ void check_config() {
   const Config reset;
   expect("reset frequency threshold never good", reset.reg[REG_FREQ_THRESHOLD], 0x7FFFFFFF);
   expect("reset phase threshold never good", reset.reg[REG_PHASE_THRESHOLD], 0x7FFFFFFF);
-  expect("reset false-lock threshold", reset.reg[REG_FALSE_THRESHOLD], 0xFFFFFFFFu);
+  expect("reset false-lock high", reset.reg[REG_FALSE_HIGH], 0x7FFFFFFF);
+  expect("reset false-lock low", reset.reg[REG_FALSE_LOW], 0x80000000u);
+  expect("reset schedule", reset.reg[REG_FREQ_SCHEDULE], 0);
   expect("reset window", reset.reg[REG_LOCK_WINDOW], 64);
   Config config = basic_config();
   expect("refuse none", config.refusal(0, 0), 0);
@@ -396,12 +400,19 @@ void check_lock_statistics() {
   expect("c_ref rotated", rotated.trace()[8].errors.c_ref, 97);
 }
 
+// magnitude T of the earlier false-lock rule as the band (T, -T), all ones as the widest band
+void set_false_magnitude(Config &config, uint32_t magnitude) {
+  const bool never = magnitude == 0xFFFFFFFFu;
+  config.reg[REG_FALSE_HIGH] = never ? 0x7FFFFFFFu : magnitude;
+  config.reg[REG_FALSE_LOW] = never ? 0x80000000u : uint32_t(-int64_t(magnitude));
+}
+
 Config threshold_config(uint32_t freq, uint32_t timing, uint32_t phase, uint32_t false_lock) {
   Config config = basic_config();
   config.reg[REG_FREQ_THRESHOLD] = freq;
   config.reg[REG_TIMING_THRESHOLD] = timing;
   config.reg[REG_PHASE_THRESHOLD] = phase;
-  config.reg[REG_FALSE_THRESHOLD] = false_lock;
+  set_false_magnitude(config, false_lock);
   return config;
 }
 
@@ -447,14 +458,11 @@ void check_conditions() {
   expect("largest threshold missed", conditions(true, 0x7FFFFFFELL, 0, 0, 0).frequency_good, 0);
   expect("sum beyond 32 bits", conditions(true, top, 0, top, 0).phase_good, 1);
 
-  // unsigned thresholds read as large values, where a signed 32-bit compare would fail
-  config = threshold_config(0, 0xFFFFFFFFu, 0, 0x80000000u);
+  // the timing threshold is unsigned, where a signed 32-bit compare would fail
+  config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
   expect("timing all ones", conditions(true, 0, 0xFFFFFFFELL, 0, 0).timing_good, 1);
   expect("timing at all ones", conditions(true, 0, -0xFFFFFFFFLL, 0, 0).timing_good, 0);
   expect("timing lowest sum", conditions(true, 0, bottom, 0, 0).timing_good, 0);
-  expect("false lock at 2^31", conditions(true, 0, 0, 0, -(int64_t(1) << 31)).false_lock, 1);
-  expect("no false lock below 2^31", conditions(true, 0, 0, 0, (int64_t(1) << 31) - 1).false_lock, 0);
-  expect("false lock lowest sum", conditions(true, 0, 0, 0, bottom).false_lock, 1);
   config = threshold_config(0, 0, 0, 0);
   expect("timing never good at zero", conditions(true, 0, 0, 0, 0).timing_good, 0);
   expect("no false lock without timing", conditions(true, 0, 0, 0, 0).false_lock, 0);
@@ -570,7 +578,7 @@ void check_lock_monitor() {
   expect("judged in state 3 at job 146", lt[146].judged, 1);
 
   // false lock from the first window of state 3, every W + 9 jobs
-  config.reg[REG_FALSE_THRESHOLD] = 0;
+  set_false_magnitude(config, 0);
   config.reg[REG_RESEED_JUMP] = 131072;
   ChannelModel reseeding(true, config, two_state_profile(0, entries));
   reseeding.set_trace(true);
@@ -593,7 +601,7 @@ void check_lock_monitor() {
   expect("stays in state 3", rt[95].lock_state, 3);
 
   // probe freezes the monitor and counts its errors
-  config.reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+  set_false_magnitude(config, 0xFFFFFFFFu);
   config.reg[REG_FREQ_THRESHOLD] = 0;
   config.reg[REG_PROBE] = 1 | (2 << 1) | (20 << 16);
   ChannelModel probing(true, config, two_state_profile(0, entries), true);
@@ -781,6 +789,481 @@ void check_probe_freeze() {
   expect_true("timing moves after the probe", trace[110].loop.delta != 0 || trace[111].loop.delta != 0);
 }
 
+void check_new_fields() {
+  Config config;
+  config.write(0x30, 0xFFFFFFFFu);
+  expect("lock window mask", config.reg[REG_LOCK_WINDOW], 0x3FFFF);
+  expect("reseed windows field", config.reseed_windows(), 3);
+  expect("window beside the field", config.lock_window(), 0xFFFF);
+  config.write(0x30, 64);
+  expect("reseed windows zero", config.reseed_windows(), 0);
+  expect("zero read as one", config.reseed_run_length(), 1);
+  config.write(0x40, 0x80000001u);
+  config.write(0x4C, 0x7FFFFFFEu);
+  expect("false high signed", config.false_high(), -0x7FFFFFFF);
+  expect("false low signed", config.false_low(), 0x7FFFFFFE);
+  config.write(0x50, 0xFFFFFFFFu);
+  expect("schedule mask", config.reg[REG_FREQ_SCHEDULE], 0xFFFF0337u);
+  config.write(0x50, 0xABCD0000u | (3u << 8) | (2u << 4) | 5u);
+  expect("steps", config.freq_steps(), 5);
+  expect("step shift", config.freq_step_shift(), 2);
+  expect("length shift", config.freq_length_shift(), 3);
+  expect("step length", config.freq_step_length(), 0xABCD);
+  expect("false low at 0x4c", REG_FALSE_LOW * 4, 0x4C);
+  expect("schedule at 0x50", REG_FREQ_SCHEDULE * 4, 0x50);
+  Config changed = basic_config();
+  changed.reg[REG_FREQ_SCHEDULE] = 0x00100001u;
+  changed.reg[REG_FALSE_LOW] = 5;
+  changed.reg[REG_LOCK_WINDOW] |= 2u << 16;
+  expect("new fields keep the context", changed.starts_context(basic_config()), 0);
+
+  // step lengths
+  config.reg[REG_FREQ_SCHEDULE] = (5u << 16) | 7u;
+  expect("length shift 0, step 0", config.freq_step_jobs(0), 5);
+  expect("length shift 0, step 6", config.freq_step_jobs(6), 5);
+  config.reg[REG_FREQ_SCHEDULE] = (5u << 16) | (2u << 8) | 7u;
+  expect("length shift 2, step 1", config.freq_step_jobs(1), 20);
+  expect("length shift 2, step 3", config.freq_step_jobs(3), 320);
+  config.reg[REG_FREQ_SCHEDULE] = (0xFFFFu << 16) | (3u << 8) | 7u;
+  expect("longest step", config.freq_step_jobs(6), 0xFFFFLL << 18);
+  config.reg[REG_FREQ_SCHEDULE] = (2u << 8) | 7u;
+  expect("zero step length read as one", config.freq_step_jobs(4), 256);
+  config.reg[REG_FREQ_SCHEDULE] = (0xFFFFu << 16) | (3u << 8) | 7u;
+  expect("step count range", config.freq_step_jobs(7), 0xFFFFLL << 21);
+
+  // scheduled shift
+  expect("step 0 keeps the gain", scheduled_gain(0x0005ABCDu, 0, 3), 0x0005ABCDu);
+  expect("step 2 of shift 3", scheduled_gain(0x0005ABCDu, 2, 3), 0x000BABCDu);
+  expect("shift sum at 31", scheduled_gain(0x001C0007u, 1, 3), 0x001F0007u);
+  expect("shift sum above 31", scheduled_gain(0x001E0007u, 6, 3), 0x001F0007u);
+  expect("step shift 0", scheduled_gain(0x00030007u, 6, 0), 0x00030007u);
+}
+
+// band edges, waiver values, sums beyond 32 bits and crossed bands
+void check_false_band() {
+  const int64_t top = (int64_t(1) << 39) - 1;
+  const int64_t bottom = -(int64_t(1) << 39);
+  const int64_t half = int64_t(1) << 31;
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  const auto band = [&](uint32_t high, uint32_t low) {
+    config.reg[REG_FALSE_HIGH] = high;
+    config.reg[REG_FALSE_LOW] = low;
+  };
+  const auto false_lock = [&](int64_t sum) {
+    return lock_conditions(true, WindowSums{0, 0, 0, sum}, config).false_lock;
+  };
+
+  band(5000, uint32_t(-3000));
+  expect("band at high", false_lock(5000), 1);
+  expect("band below high", false_lock(4999), 0);
+  expect("band at low", false_lock(-3000), 1);
+  expect("band above low", false_lock(-2999), 0);
+  expect("band zero", false_lock(0), 0);
+  expect("band largest sum", false_lock(top), 1);
+  expect("band lowest sum", false_lock(bottom), 1);
+
+  band(0x7FFFFFFFu, 0x80000000u);
+  expect("widest band below high", false_lock(half - 2), 0);
+  expect("widest band at high", false_lock(half - 1), 1);
+  expect("widest band above low", false_lock(-half + 1), 0);
+  expect("widest band at low", false_lock(-half), 1);
+  expect("widest band 2^32", false_lock(half * 2), 1);
+  expect("widest band below -2^31", false_lock(-half - 1), 1);
+  expect("widest band lowest sum", false_lock(bottom), 1);
+
+  band(uint32_t(-10), uint32_t(-100));
+  expect("negative high at edge", false_lock(-10), 1);
+  expect("negative high below", false_lock(-11), 0);
+  expect("negative low at edge", false_lock(-100), 1);
+  expect("negative low above", false_lock(-99), 0);
+  expect("negative low far below", false_lock(-half * 4), 1);
+
+  band(0x7FFFFFFFu, uint32_t(-5));
+  expect("low sign-extended, sum -2^31 - 1", false_lock(-half - 1), 1);
+  expect("low sign-extended, sum -2^35", false_lock(-half * 16), 1);
+  expect("low sign-extended, sum -4", false_lock(-4), 0);
+
+  band(uint32_t(-100), 100);
+  expect("crossed band zero", false_lock(0), 1);
+  expect("crossed band high sum", false_lock(top), 1);
+  expect("crossed band low sum", false_lock(bottom), 1);
+  band(7, 7);
+  expect("equal band at value", false_lock(7), 1);
+  expect("equal band above", false_lock(8), 1);
+  expect("equal band below", false_lock(6), 1);
+
+  band(0, 0);
+  config.reg[REG_TIMING_THRESHOLD] = 1000;
+  expect("band needs timing good", lock_conditions(true, WindowSums{0, 1000, 0, 5}, config).false_lock, 0);
+  expect("band with timing good", lock_conditions(true, WindowSums{0, 999, 0, 5}, config).false_lock, 1);
+  config.reg[REG_TIMING_THRESHOLD] = 0xFFFFFFFFu;
+
+  // earlier magnitude rule against the band (T, -T)
+  const uint32_t magnitudes[] = {0, 1, 2, 1000, 150000, 0x3FFFFFFFu, 0x7FFFFFFEu, 0x7FFFFFFFu};
+  std::mt19937_64 random(17);
+  bool same = true;
+  for (uint32_t magnitude : magnitudes) {
+    std::vector<int64_t> sums = {0, 1, -1, half - 1, -half, half, -half - 1, 2 * half, top, bottom};
+    for (int64_t offset : {-1, 0, 1}) {
+      sums.push_back(int64_t(magnitude) + offset);
+      sums.push_back(-int64_t(magnitude) + offset);
+    }
+    for (unsigned k = 0; k < 200; ++k) sums.push_back(wrap(int64_t(random()), 40) >> (k % 40));
+    set_false_magnitude(config, magnitude);
+    for (int64_t sum : sums) same &= false_lock(sum) == (std::abs(sum) >= int64_t(magnitude));
+  }
+  expect_true("magnitude rule equals the band", same);
+}
+
+// run r against reseed_windows, and the order of the state 2 rows
+void check_reseed_run() {
+  LockConditions clean;
+  clean.frequency_good = clean.timing_good = clean.phase_good = true;
+  LockConditions falsely = clean;
+  falsely.false_lock = true;
+  for (unsigned windows : {0u, 1u}) {
+    const Judgement j = judge(2, falsely, true, 0, windows);
+    const std::string name = "R field " + std::to_string(windows);
+    expect(name + " re-seeds", j.reseed, 1);
+    expect(name + " loss", j.loss, 1);
+    expect(name + " state 1", j.state, 1);
+    expect(name + " run cleared", j.run, 0);
+  }
+  Judgement j = judge(2, falsely, true, 0, 2);
+  expect("R 2 first window holds", j.state, 2);
+  expect("R 2 first window no re-seed", j.reseed, 0);
+  expect("R 2 first window no loss", j.loss, 0);
+  expect("R 2 first window run", j.run, 1);
+  j = judge(2, falsely, true, 1, 2);
+  expect("R 2 second window re-seeds", j.reseed, 1);
+  expect("R 2 second window state 1", j.state, 1);
+  expect("R 2 second window run cleared", j.run, 0);
+  j = judge(2, falsely, true, 1, 3);
+  expect("R 3 second window holds", j.state, 2);
+  expect("R 3 second window run", j.run, 2);
+  j = judge(2, falsely, true, 2, 3);
+  expect("R 3 third window re-seeds", j.reseed, 1);
+  expect("R 3 third window run cleared", j.run, 0);
+  j = judge(2, clean, true, 2, 3);
+  expect("clean window holds", j.state, 2);
+  expect("clean window counts the run down", j.run, 1);
+  expect("clean window at run 0", judge(2, clean, true, 0, 3).run, 0);
+
+  // a false-lock window that is also not frequency good
+  LockConditions deaf = falsely;
+  deaf.frequency_good = false;
+  j = judge(2, deaf, true, 0, 2);
+  expect("short run, not frequency good, state 0", j.state, 0);
+  expect("short run, not frequency good, loss", j.loss, 1);
+  expect("short run, not frequency good, no re-seed", j.reseed, 0);
+  expect("short run, not frequency good, run", j.run, 0);
+  j = judge(2, deaf, true, 1, 2);
+  expect("full run wins over frequency", j.state, 1);
+  expect("full run re-seeds", j.reseed, 1);
+  LockConditions unphased = falsely;
+  unphased.phase_good = false;
+  j = judge(2, unphased, true, 0, 3);
+  expect("short run, not phase good, state 1", j.state, 1);
+  expect("short run, not phase good, loss", j.loss, 1);
+  expect("short run, not phase good, run", j.run, 0);
+
+  // states 3 and 1 re-seed on every false-lock window
+  j = judge(3, falsely, true, 0, 3);
+  expect("state 3 ignores R", j.reseed, 1);
+  expect("state 3 run", j.run, 0);
+  j = judge(1, falsely, true, 0, 3);
+  expect("state 1 ignores R", j.reseed, 1);
+  expect("state 1 keeps state", j.state, 1);
+
+  // state 0 rows
+  expect("state 0 before the schedule completes", judge(0, clean, false).state, 0);
+  expect("state 0 with the schedule complete", judge(0, clean, true).state, 3);
+  expect("state 0 never re-seeds", judge(0, falsely, true).reseed, 0);
+  expect("state 0 run", judge(0, falsely, false, 1, 2).run, 0);
+
+  // constant input reaches tracking at job 57 with Sm = 0, so the band (0, 0) makes every
+  // later window a false lock
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  const Profile profile = two_state_profile(0, entries);
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 16;
+  for (unsigned windows : {0u, 1u, 2u, 3u}) {
+    Config locked = config;
+    locked.reg[REG_LOCK_WINDOW] |= windows << 16;
+    Config falsely_locked = locked;
+    set_false_magnitude(falsely_locked, 0);
+    ChannelModel model(true, locked, profile);
+    model.set_trace(true);
+    feed_constant(model, 4 * 170, 20000, 6000);
+    while (model.jobs() < 60) model.step();
+    model.commit(falsely_locked);
+    model.run();
+    const auto &trace = model.trace();
+    const unsigned run_length = windows ? windows : 1;
+    const unsigned reseed_job = 84 + 16 * (run_length - 1);
+    const std::string name = "R " + std::to_string(windows);
+    expect(name + " tracking at job 60", trace[60].lock_state, 2);
+    for (unsigned w = 0; w + 1 < run_length; ++w) {
+      const unsigned end = 84 + 16 * w;
+      expect(name + " no re-seed at job " + std::to_string(end), trace[end].reseed, 0);
+      expect(name + " run after job " + std::to_string(end), trace[end + 1].false_run, w + 1);
+      expect(name + " tracking after job " + std::to_string(end), trace[end + 1].lock_state, 2);
+    }
+    expect(name + " re-seed at job " + std::to_string(reseed_job), trace[reseed_job].reseed, 1);
+    expect(name + " state 1 after the re-seed", trace[reseed_job + 1].lock_state, 1);
+    expect(name + " run cleared by the re-seed", trace[reseed_job + 1].false_run, 0);
+    expect(name + " one loss", model.losses(), 1);
+  }
+
+  // a commit clears the run
+  Config locked = config;
+  locked.reg[REG_LOCK_WINDOW] |= 3u << 16;
+  Config falsely_locked = locked;
+  set_false_magnitude(falsely_locked, 0);
+  ChannelModel model(true, locked, profile);
+  model.set_trace(true);
+  feed_constant(model, 4 * 170, 20000, 6000);
+  while (model.jobs() < 60) model.step();
+  model.commit(falsely_locked);
+  while (model.jobs() < 90) model.step();
+  model.commit(falsely_locked);
+  model.run();
+  const auto &trace = model.trace();
+  expect("run 1 before the commit", trace[89].false_run, 1);
+  expect("commit clears the run", trace[90].false_run, 0);
+  expect("no re-seed at job 130", trace[130].reseed, 0);
+  expect("run 2 after job 130", trace[131].false_run, 2);
+  expect("re-seed three windows after the commit", trace[146].reseed, 1);
+}
+
+// a window in tracking without false lock counts the run down by one
+void check_run_down() {
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 16 | (3u << 16);
+  config.reg[REG_FALSE_HIGH] = 5000;
+  ChannelModel model(true, config, two_state_profile(0, entries));
+  model.set_trace(true);
+
+  // alternating input gives Sm near 12,000 a window, constant input gives 0
+  for (unsigned k = 0; k < 4 * 330; ++k) {
+    const bool alternate = (k >= 480 && k < 608) || (k >= 672 && k < 800) || k >= 864;
+    model.push(alternate && k % 8 >= 4 ? -20000 : 20000, 6000);
+  }
+  model.run();
+
+  // expected run and state from the window sums
+  unsigned state = 2, run = 0, reseeds = 0;
+  std::string pattern;
+  bool ok = true;
+  for (const JobTrace &job : model.trace()) {
+    if (job.job <= 56 || !job.judged || state != 2) continue;
+    ok &= job.lock_state == 2 && job.false_run == run;
+    const bool false_lock = job.window.monitor >= 5000;
+    pattern += false_lock ? 'F' : '.';
+    ok &= job.conditions.false_lock == false_lock;
+    if (false_lock && run + 1 >= 3) {
+      ok &= job.reseed;
+      state = 1;
+      run = 0;
+      ++reseeds;
+    } else {
+      ok &= !job.reseed;
+      run = false_lock ? run + 1 : (run ? run - 1 : 0);
+    }
+  }
+  expect_true("run and re-seed follow the window sums", ok);
+  const size_t end = pattern.size();
+  expect_true("re-seed after two, one clean and two: " + pattern, end >= 5 && pattern.substr(end - 5) == "FF.FF");
+  expect("one re-seed in tracking", reseeds, 1);
+}
+
+// expected state 0 frequency update of job n from its own schedule step
+uint32_t scheduled_update(int64_t error, uint32_t gain, unsigned step, unsigned step_shift) {
+  const int64_t mantissa = gain & 0xFFFF;
+  int64_t shift = ((gain >> 16) & 31) + int64_t(step) * step_shift;
+  if (shift > 31) shift = 31;
+  const int64_t product = error * mantissa;
+  const int64_t rounded = shift ? (product + (int64_t(1) << (shift - 1))) >> shift : product;
+  return uint32_t(sat(rounded, 32));
+}
+
+// jobs whose schedule step differs from the job before
+std::vector<unsigned> step_starts(const std::vector<JobTrace> &trace) {
+  std::vector<unsigned> starts;
+  for (unsigned n = 1; n < trace.size(); ++n)
+    if (trace[n].schedule_step != trace[n - 1].schedule_step) starts.push_back(n);
+  return starts;
+}
+
+std::string list(const std::vector<unsigned> &values) {
+  std::string text;
+  for (unsigned v : values) text += (text.empty() ? "" : " ") + std::to_string(v);
+  return text;
+}
+
+void check_schedule() {
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  const Profile profile = two_state_profile(0, entries);
+  const auto run_schedule = [&](Config config, unsigned jobs) {
+    ChannelModel model(true, config, profile);
+    model.set_trace(true);
+    std::mt19937 random(21);
+    for (unsigned k = 0; k < 4 * jobs + 40; ++k)
+      model.push(int16_t(random() % 4000 + 8000), int16_t(random() % 8000 - 4000));
+    while (model.jobs() < jobs) model.step();
+    return model;
+  };
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 1000;
+
+  // step lengths, counted from job 9 after the hold-off
+  config.reg[REG_FREQ_SCHEDULE] = (5u << 16) | 3u;
+  ChannelModel model = run_schedule(config, 200);
+  expect("length shift 0 steps", list(step_starts(model.trace())) == "14 19 24", 1);
+  expect("last step count stops at its length", model.step_count(), 5);
+  expect("schedule complete", model.schedule_complete(), 1);
+  expect("last step counted up to job 28", model.trace()[28].step_count, 4);
+  expect("last step complete from job 29", model.trace()[29].step_count, 5);
+  config.reg[REG_FREQ_SCHEDULE] = (5u << 16) | (2u << 8) | 3u;
+  model = run_schedule(config, 200);
+  expect("length shift 2 steps", list(step_starts(model.trace())) == "14 34 114", 1);
+  expect("step stays at steps", model.schedule_step(), 3);
+  expect("last step of 320 still counting", model.step_count(), 86);
+  expect("schedule not complete", model.schedule_complete(), 0);
+  config.reg[REG_FREQ_SCHEDULE] = (2u << 8) | 3u;
+  model = run_schedule(config, 200);
+  expect("zero step length read as one", list(step_starts(model.trace())) == "10 14 30", 1);
+  config.reg[REG_FREQ_SCHEDULE] = (1u << 16) | 3u;
+  model = run_schedule(config, 200);
+  expect("step length 1 steps", list(step_starts(model.trace())) == "10 11 12", 1);
+  config.reg[REG_FREQ_SCHEDULE] = 3u;
+  model = run_schedule(config, 200);
+  expect("step length 0 steps", list(step_starts(model.trace())) == "10 11 12", 1);
+  config.reg[REG_FREQ_SCHEDULE] = (5u << 16);
+  model = run_schedule(config, 200);
+  expect("no steps", step_starts(model.trace()).empty(), 1);
+  expect("single step count", model.step_count(), 5);
+  config.reg[REG_FREQ_SCHEDULE] = 0;
+  model = run_schedule(config, 200);
+  expect("reset schedule complete after job 9", model.trace()[10].step_count, 1);
+  expect("reset schedule count stops", model.step_count(), 1);
+
+  // state 0 frequency gain at each step, with shift sums below and above 31
+  for (uint32_t gain : {40000u | (2u << 16), 0xFFFFu | (27u << 16)}) {
+    Config scheduled = config;
+    scheduled.reg[REG_GAIN_FREQ_ACQ] = gain;
+    scheduled.reg[REG_FREQ_SCHEDULE] = (10u << 16) | (1u << 8) | (3u << 4) | 3u;
+    model = run_schedule(scheduled, 150);
+    const auto &trace = model.trace();
+    bool ok = true;
+    uint32_t nu = 0;
+    for (unsigned n = 0; n < trace.size(); ++n) {
+      if (n >= 6) nu += scheduled_update(trace[n].errors.fdd, gain, trace[n].schedule_step, 3);
+      ok &= trace[n].lock_state == 0 && trace[n].loop.nu == nu;
+    }
+    const std::string name = "gain shift " + std::to_string(gain >> 16);
+    expect_true(name + " state 0 frequency updates", ok);
+    expect(name + " steps", list(step_starts(trace)) == "19 39 79", 1);
+  }
+
+  // state 0 ends at the first window end with the last step run in full
+  config.reg[REG_LOCK_WINDOW] = 16;
+  config.reg[REG_FREQ_SCHEDULE] = (20u << 16) | 2u;
+  model = run_schedule(config, 100);
+  expect("two steps, last step from job 49", list(step_starts(model.trace())) == "29 49", 1);
+  expect("two steps, state 0 at job 72", model.trace()[72].lock_state, 0);
+  expect("two steps, state 3 at job 73", model.trace()[73].lock_state, 3);
+  config.reg[REG_FREQ_SCHEDULE] = (16u << 16) | 1u;
+  model = run_schedule(config, 100);
+  expect("schedule complete with the window, state 0 at job 40", model.trace()[40].lock_state, 0);
+  expect("schedule complete with the window, state 3 at job 41", model.trace()[41].lock_state, 3);
+  config.reg[REG_FREQ_SCHEDULE] = (17u << 16) | 1u;
+  config.reg[REG_GAIN_FREQ_ACQ] = 1;
+  model = run_schedule(config, 100);
+  expect("schedule complete after the window, state 0 at job 56", model.trace()[56].lock_state, 0);
+  expect("schedule complete after the window, state 3 at job 57", model.trace()[57].lock_state, 3);
+  expect("step kept in state 3", model.trace()[60].schedule_step, 1);
+  expect("step count kept in state 3", model.trace()[60].step_count, 17);
+  expect_true("state 0 moves the frequency", model.trace()[56].loop.nu != model.trace()[9].loop.nu);
+  expect("state 3 refines at the tracking gain of zero", model.trace()[72].loop.nu, model.trace()[56].loop.nu);
+}
+
+// commits keep the step count and limit k, losses restart the schedule, the probe holds it
+void check_schedule_events() {
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  const Profile profile = two_state_profile(0, entries);
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 24;
+  config.reg[REG_FREQ_SCHEDULE] = (10u << 16) | 5u;
+
+  // six jobs of step 3 are counted before the commit at job 45
+  for (unsigned steps : {5u, 2u}) {
+    ChannelModel model(true, config, profile);
+    model.set_trace(true);
+    feed_constant(model, 4 * 120, 20000, 6000);
+    while (model.jobs() < 45) model.step();
+    Config changed = config;
+    changed.reg[REG_FREQ_SCHEDULE] = (10u << 16) | steps;
+    model.commit(changed);
+    model.run();
+    const auto &trace = model.trace();
+    const std::string name = "commit with steps " + std::to_string(steps);
+    expect(name + ", step 3 before", trace[44].schedule_step, 3);
+    expect(name + ", step count kept", trace[45].step_count, 6);
+    expect(name + ", state 0 at job 77", trace[77].lock_state, 0);
+    expect(name + ", state 3 at job 78", trace[78].lock_state, 3);
+    if (steps == 5) {
+      expect(name + ", step kept", trace[45].schedule_step, 3);
+      expect(name + ", step ends after four more jobs", list(step_starts(trace)) == "19 29 39 58 68", 1);
+    } else {
+      expect(name + ", step limited", trace[45].schedule_step, 2);
+      expect(name + ", no step after the commit", list(step_starts(trace)) == "19 29 39 45", 1);
+      expect(name + ", last step complete at job 57", trace[58].step_count, 10);
+    }
+  }
+
+  // a loss from tracking back to state 0 runs the schedule again
+  config.reg[REG_LOCK_WINDOW] = 16;
+  config.reg[REG_FREQ_SCHEDULE] = (20u << 16) | 1u;
+  ChannelModel losing(true, config, profile);
+  losing.set_trace(true);
+  feed_constant(losing, 4 * 220, 20000, 6000);
+  while (losing.jobs() < 100) losing.step();
+  Config deaf = config;
+  deaf.reg[REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
+  losing.commit(deaf);
+  while (losing.jobs() < 130) losing.step();
+  losing.commit(config);
+  losing.run();
+  const auto &lt = losing.trace();
+  expect("schedule step 1 at job 29", lt[29].schedule_step, 1);
+  expect("schedule state 3 at job 57", lt[57].lock_state, 3);
+  expect("schedule state 1 at job 73", lt[73].lock_state, 1);
+  expect("schedule tracking at job 89", lt[89].lock_state, 2);
+  expect("step kept in tracking", lt[124].schedule_step, 1);
+  expect("tracking until job 124", lt[124].lock_state, 2);
+  expect("schedule loss to state 0 at job 125", lt[125].lock_state, 0);
+  expect("loss clears the step", lt[125].schedule_step, 0);
+  expect("loss clears the step count", lt[125].step_count, 0);
+  expect("commit in state 0 keeps the count", lt[139].step_count, 5);
+  expect("schedule step 1 again at job 154", lt[154].schedule_step, 1);
+  expect("state 0 again until job 186", lt[186].lock_state, 0);
+  expect("state 3 again at job 187", lt[187].lock_state, 3);
+
+  // a probe from the first job holds the schedule and the hold-off
+  config.reg[REG_LOCK_WINDOW] = 100;
+  config.reg[REG_FREQ_SCHEDULE] = (10u << 16) | 2u;
+  config.reg[REG_PROBE] = 1 | (20u << 16);
+  ChannelModel probing(true, config, profile, true);
+  probing.set_trace(true);
+  feed_constant(probing, 4 * 80, 20000, 6000);
+  probing.run();
+  expect("probe holds the schedule", list(step_starts(probing.trace())) == "45 55", 1);
+  expect("context starts at step 0", ChannelModel(true, config, profile).schedule_step(), 0);
+  expect("context starts with no run", ChannelModel(true, config, profile).false_run(), 0);
+}
+
 void check_random_run(bool coherent) {
   const unsigned entries[4][3] = {{0, 0, 12}, {1, 1, 4}, {0, 1, 4}, {1, 0, 12}};
   Config config = basic_config();
@@ -822,6 +1305,12 @@ int main() {
   check_loops();
   check_noncoherent_frequency();
   check_probe_freeze();
+  check_new_fields();
+  check_false_band();
+  check_reseed_run();
+  check_run_down();
+  check_schedule();
+  check_schedule_events();
   check_random_run(true);
   check_random_run(false);
   std::printf("%u passed, %u failed\n", passed, failed);

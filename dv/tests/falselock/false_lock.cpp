@@ -34,7 +34,7 @@ const double kBerLimit = 1e-2;
 // monitor settings
 const unsigned kMonitorPulse = 1;
 const uint32_t kWindow = 4096;
-const uint32_t kFalseThreshold = 150000;
+const int32_t kFalseMagnitude = 150000;
 const uint32_t kReseedJump = 0x10000;
 
 const double kPi = 3.14159265358979323846;
@@ -104,7 +104,8 @@ Config receiver(const LoopFile &loop) {
   config.reg[REG_FREQ_THRESHOLD] = loop.number("threshold_freq");
   config.reg[REG_TIMING_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_timing")) * kWindow / file_window);
   config.reg[REG_PHASE_THRESHOLD] = loop.number("threshold_phase");
-  config.reg[REG_FALSE_THRESHOLD] = kFalseThreshold;
+  config.reg[REG_FALSE_HIGH] = uint32_t(kFalseMagnitude);
+  config.reg[REG_FALSE_LOW] = uint32_t(-kFalseMagnitude);
   config.reg[REG_RESEED_JUMP] = kReseedJump;
   return config;
 }
@@ -143,10 +144,11 @@ void measure() {
   const Config config = receiver(loop);
   std::printf("  quaternary 3RC h = 1/2, Es/N0 %.0f dB, %llu symbols a run, lock deadline %lld symbols\n", kEsN0,
               (unsigned long long)kSymbols, (long long)kDeadline);
-  std::printf("  CTRL 0x%08x, LOCK_WINDOW %u, TIMING_THRESHOLD %u, PHASE_THRESHOLD %u, FALSE_THRESHOLD %u, "
-              "RESEED_JUMP 0x%x\n",
+  std::printf("  CTRL 0x%08x, LOCK_WINDOW %u, TIMING_THRESHOLD %u, PHASE_THRESHOLD %u, FALSE_HIGH %d, "
+              "FALSE_LOW %d, RESEED_JUMP 0x%x\n",
               config.reg[REG_CTRL], config.reg[REG_LOCK_WINDOW], config.reg[REG_TIMING_THRESHOLD],
-              config.reg[REG_PHASE_THRESHOLD], config.reg[REG_FALSE_THRESHOLD], config.reg[REG_RESEED_JUMP]);
+              config.reg[REG_PHASE_THRESHOLD], config.false_high(), config.false_low(),
+              config.reg[REG_RESEED_JUMP]);
 
   Xoshiro256 offsets(2026);
   int good = 0;

@@ -53,11 +53,17 @@ module tb_apb_regs
     output logic [            31:0]       view_freq_init,
     output logic [             7:0][20:0] view_gains,
     output logic [            15:0]       view_lock_window,
+    output logic [             1:0]       view_reseed_windows,
     output logic [             3:0][31:0] view_thresholds,
+    output logic [            31:0]       view_false_low,
     output logic [            18:0]       view_reseed_jump,
     output logic                          view_probe_enable,
     output logic [             1:0]       view_probe_select,
     output logic [            15:0]       view_probe_length,
+    output logic [             2:0]       view_freq_steps,
+    output logic [             1:0]       view_freq_step_shift,
+    output logic [             1:0]       view_freq_length_shift,
+    output logic [            15:0]       view_freq_step_length,
     input  logic [   PROFILE_W-1:0]       view_profile_index,
     input  logic [             1:0]       view_pulse,
     input  logic [             4:0]       view_tap,
@@ -144,13 +150,19 @@ module tb_apb_regs
     view.gain_timing.acquire
   };
   assign view_lock_window = view.lock_window;
+  assign view_reseed_windows = view.reseed_windows;
   assign view_thresholds = {
-    view.false_threshold, view.phase_threshold, view.timing_threshold, view.freq_threshold
+    view.false_high, view.phase_threshold, view.timing_threshold, view.freq_threshold
   };
+  assign view_false_low = view.false_low;
   assign view_reseed_jump = view.reseed_jump;
   assign view_probe_enable = view.probe_enable;
   assign view_probe_select = view.probe_select;
   assign view_probe_length = view.probe_length;
+  assign view_freq_steps = view.freq_steps;
+  assign view_freq_step_shift = view.freq_step_shift;
+  assign view_freq_length_shift = view.freq_length_shift;
+  assign view_freq_step_length = view.freq_step_length;
 
   assign view_header = profiles[view_profile_index].header;
   assign view_tap_value = profiles[view_profile_index].taps[view_pulse][view_tap];

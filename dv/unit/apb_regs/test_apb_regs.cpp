@@ -13,7 +13,7 @@ namespace {
 
 constexpr int kChannels = 16;
 constexpr int kProfiles = 4;
-constexpr int kConfigWords = 19;
+constexpr int kConfigWords = 21;
 
 int passed = 0;
 int failed = 0;
@@ -72,10 +72,14 @@ uint32_t get_field(const W& wide, int lsb, int width) {
 // configuration register masks and reset values, from the register map
 const uint32_t kConfigMask[kConfigWords] = {
     0x0F1FFFF7u, 0x0000FFFFu, 0x0000FFFFu, 0xFFFFFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu,
-    0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x0000FFFFu, 0xFFFFFFFFu,
-    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u};
-const uint32_t kConfigReset[kConfigWords] = {0, 0, 0x4000u, 0, 0, 0, 0, 0, 0, 0,
-                                             0, 0, 64, 0x7FFFFFFFu, 0, 0x7FFFFFFFu, 0xFFFFFFFFu, 0, 0};
+    0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x0003FFFFu, 0xFFFFFFFFu,
+    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u, 0xFFFFFFFFu, 0xFFFF0337u};
+const uint32_t kConfigReset[kConfigWords] = {
+    0, 0, 0x4000u, 0, 0, 0, 0, 0, 0, 0, 0, 0, 64, 0x7FFFFFFFu, 0, 0x7FFFFFFFu, 0x7FFFFFFFu, 0, 0, 0x80000000u, 0};
+
+// words of the registers added after PROBE
+constexpr int kFalseLowWord = PG_CH_FALSE_LOW / 4;
+constexpr int kScheduleWord = PG_CH_FREQ_SCHEDULE / 4;
 
 struct ChannelModel {
   uint32_t shadow[kConfigWords];
@@ -353,7 +357,7 @@ class Bench {
       out.reason = PG_REASON_EARLY_LATE;
     } else if (new_enable && s[17] > 8 * sps) {
       out.reason = PG_REASON_RESEED_JUMP;
-    } else if (new_enable && s[12] < 16) {
+    } else if (new_enable && (s[12] & PG_LOCK_WINDOW_MASK) < 16) {
       out.reason = PG_REASON_LOCK_WINDOW;
     } else if (new_enable && !header_in_range(header[(s[0] & PG_CTRL_PROFILE_MASK) >> PG_CTRL_PROFILE_SHIFT])) {
       out.reason = PG_REASON_PROFILE_HEADER;
@@ -438,7 +442,8 @@ class Bench {
     for (int g = 0; g < 8; ++g) {
       expect_eq(get_field(top_->view_gains, 21 * g, 21), a[4 + g], "struct gain");
     }
-    expect_eq(top_->view_lock_window, a[12], "struct lock window");
+    expect_eq(top_->view_lock_window, a[12] & PG_LOCK_WINDOW_MASK, "struct lock window");
+    expect_eq(top_->view_reseed_windows, a[12] >> PG_LOCK_WINDOW_RESEED_WINDOWS_SHIFT, "struct reseed windows");
     for (int t = 0; t < 4; ++t) {
       expect_eq(top_->view_thresholds[t], a[13 + t], "struct threshold");
     }
@@ -446,6 +451,15 @@ class Bench {
     expect_eq(top_->view_probe_enable, a[18] & 1u, "struct probe enable");
     expect_eq(top_->view_probe_select, (a[18] >> 1) & 3u, "struct probe select");
     expect_eq(top_->view_probe_length, a[18] >> 16, "struct probe length");
+    expect_eq(top_->view_false_low, a[kFalseLowWord], "struct false low");
+    const uint32_t schedule = a[kScheduleWord];
+    expect_eq(top_->view_freq_steps, schedule & PG_FREQ_SCHEDULE_STEPS_MASK, "struct steps");
+    expect_eq(top_->view_freq_step_shift,
+              (schedule & PG_FREQ_SCHEDULE_STEP_SHIFT_MASK) >> PG_FREQ_SCHEDULE_STEP_SHIFT_SHIFT, "struct step shift");
+    expect_eq(top_->view_freq_length_shift,
+              (schedule & PG_FREQ_SCHEDULE_LENGTH_SHIFT_MASK) >> PG_FREQ_SCHEDULE_LENGTH_SHIFT_SHIFT,
+              "struct length shift");
+    expect_eq(top_->view_freq_step_length, schedule >> PG_FREQ_SCHEDULE_STEP_LENGTH_SHIFT, "struct step length");
   }
 
   // issue a commit and wait for it to finish
@@ -503,8 +517,8 @@ class Bench {
 };
 
 bool channel_word_mapped(uint32_t word, bool& writable) {
-  writable = word <= 0x12 || word == 0x20 || word == 0x22;
-  return word <= 0x12 || (word >= 0x20 && word <= 0x2C) || (word >= 0x30 && word <= 0x32);
+  writable = word <= 0x14 || word == 0x20 || word == 0x22;
+  return word <= 0x14 || (word >= 0x20 && word <= 0x2C) || (word >= 0x30 && word <= 0x32);
 }
 
 void test_reset_values(Bench& b) {
@@ -694,6 +708,9 @@ void test_commit_under_traffic(Bench& b) {
     for (int w = 3; w < 12; ++w) b.write_config(c, w, b.next_random());
     for (int w = 13; w < 17; ++w) b.write_config(c, w, b.next_random());
     b.write_config(c, 18, b.next_random());
+    b.write_config(c, 12, 32 | (b.next_random() & PG_LOCK_WINDOW_RESEED_WINDOWS_MASK));
+    b.write_config(c, kFalseLowWord, b.next_random());
+    b.write_config(c, kScheduleWord, b.next_random());
     const AdmissionOutcome out = b.admit(c);
     expect(out.reason == PG_REASON_NONE, "initial commit admitted");
     b.commit_and_wait(c);
@@ -789,6 +806,67 @@ void test_commit_under_traffic(Bench& b) {
   expect_eq(b.read(PG_LOAD_INPUT), b.load_input, "LOAD_INPUT after commits");
   for (int c = 0; c < kChannels; ++c) b.check_channel(c);
   result("commit under traffic");
+}
+
+// false-lock band, re-seed run and frequency schedule fields
+void test_lock_registers(Bench& b) {
+  b.power_on();
+  const int c = 11;
+  const uint32_t base = PG_CHANNEL_ADDR(c);
+  expect_eq(b.read(base + PG_CH_FALSE_HIGH), PG_CH_FALSE_HIGH_RESET, "FALSE_HIGH reset");
+  expect_eq(b.read(base + PG_CH_FALSE_LOW), PG_CH_FALSE_LOW_RESET, "FALSE_LOW reset");
+  expect_eq(b.read(base + PG_CH_FREQ_SCHEDULE), 0, "FREQ_SCHEDULE reset");
+  expect_eq(b.read(base + PG_CH_LOCK_WINDOW), PG_CH_LOCK_WINDOW_RESET, "LOCK_WINDOW reset");
+  b.check_struct(c);
+
+  // unused bits read as zero
+  const uint32_t patterns[] = {0xFFFFFFFFu, 0x00000000u, 0xA5A5A5A5u, 0x5A5A5A5Au, 0x80000001u};
+  for (uint32_t pattern : patterns) {
+    b.write_config(c, PG_CH_LOCK_WINDOW / 4, pattern);
+    b.write_config(c, PG_CH_FALSE_HIGH / 4, pattern);
+    b.write_config(c, kFalseLowWord, ~pattern);
+    b.write_config(c, kScheduleWord, pattern);
+    expect_eq(b.read(base + PG_CH_LOCK_WINDOW), pattern & 0x0003FFFFu, "LOCK_WINDOW read-back");
+    expect_eq(b.read(base + PG_CH_FALSE_HIGH), pattern, "FALSE_HIGH read-back");
+    expect_eq(b.read(base + PG_CH_FALSE_LOW), ~pattern, "FALSE_LOW read-back");
+    expect_eq(b.read(base + PG_CH_FREQ_SCHEDULE), pattern & 0xFFFF0337u, "FREQ_SCHEDULE read-back");
+  }
+  b.check_channel(c);
+  b.check_struct(c);
+
+  // an enabling commit copies every field, and so does one that keeps the context
+  set_valid_config(b, c, 2000, 0x4000, 0);
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, 4096 | (3u << PG_LOCK_WINDOW_RESEED_WINDOWS_SHIFT));
+  b.write_config(c, PG_CH_FALSE_HIGH / 4, 150000);
+  b.write_config(c, kFalseLowWord, uint32_t(-150000));
+  b.write_config(c, kScheduleWord, (0x1234u << 16) | (2u << 8) | (3u << 4) | 5u);
+  AdmissionOutcome out = b.admit(c);
+  expect(out.reason == PG_REASON_NONE && out.new_context, "enabling commit admitted");
+  b.commit_and_wait(c);
+  b.check_channel(c);
+  b.check_struct(c);
+  const int starts = b.context_starts[c];
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, 16 | (1u << PG_LOCK_WINDOW_RESEED_WINDOWS_SHIFT));
+  b.write_config(c, PG_CH_FALSE_HIGH / 4, 0x80000000u);
+  b.write_config(c, kFalseLowWord, 0x7FFFFFFFu);
+  b.write_config(c, kScheduleWord, 0xFFFFFFFFu);
+  out = b.admit(c);
+  expect(out.reason == PG_REASON_NONE && !out.new_context, "schedule commit keeps the context");
+  b.commit_and_wait(c);
+  expect_eq(b.context_starts[c], starts, "no context start on the new fields");
+  b.check_channel(c);
+  b.check_struct(c);
+
+  // the window check reads bits 15:0 only
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, 15 | (3u << PG_LOCK_WINDOW_RESEED_WINDOWS_SHIFT));
+  out = b.admit(c);
+  expect_eq(out.reason, PG_REASON_LOCK_WINDOW, "model window reason");
+  b.commit_and_wait(c);
+  expect_eq((b.read(base + PG_CH_STATUS) & PG_STATUS_REASON_MASK) >> PG_STATUS_REASON_SHIFT,
+            PG_REASON_LOCK_WINDOW, "window refused beside reseed_windows");
+  b.check_channel(c);
+  b.check_struct(c);
+  result("false-lock band, re-seed run and schedule registers");
 }
 
 void expect_refusal(Bench& b, int c, uint32_t reason) {
@@ -1127,6 +1205,7 @@ int main(int argc, char** argv) {
   test_access_types(bench);
   test_profiles(bench);
   test_commit_under_traffic(bench);
+  test_lock_registers(bench);
   test_refusals(bench);
   test_reset_collision(bench);
   test_reset_boundary(bench);
