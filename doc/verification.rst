@@ -53,6 +53,14 @@ metric spread                    induction on the ACS with every 2- and         
                                  per task, spread bound 6K reached by a cover.
                                  Exact selection at full width on two states
                                  by BMC at depth 5
+metric spread at 16 states       step lemmas on one ACS ending state at full      ``formal-viterbi-16``
+                                 width (16 states, 4 branches, branch metrics
+                                 within +-3276) by induction at depth 5, and
+                                 best-state lemmas on 16 free metrics, for
+                                 every table that merges in exactly K = 1 to
+                                 4 symbols; spread bound 2 * 3276 * K, every
+                                 bound reached by a cover. The composition
+                                 over symbols is argued, not proved by a tool
 detectors, loops, monitor        every error and loop output, lock walk through   ``unit-loops``
                                  states 0, 3, 1 and 2, false lock and hold-off,
                                  probe freeze, second-order phase loop

@@ -69,9 +69,11 @@ module pg_apb_channel
   localparam logic [5:0] WORD_FREQ_THRESHOLD = 6'h0D;
   localparam logic [5:0] WORD_TIMING_THRESHOLD = 6'h0E;
   localparam logic [5:0] WORD_PHASE_THRESHOLD = 6'h0F;
-  localparam logic [5:0] WORD_FALSE_THRESHOLD = 6'h10;
+  localparam logic [5:0] WORD_FALSE_HIGH = 6'h10;
   localparam logic [5:0] WORD_RESEED_JUMP = 6'h11;
   localparam logic [5:0] WORD_PROBE = 6'h12;
+  localparam logic [5:0] WORD_FALSE_LOW = 6'h13;
+  localparam logic [5:0] WORD_FREQ_SCHEDULE = 6'h14;
   localparam logic [5:0] WORD_CMD = 6'h20;
   localparam logic [5:0] WORD_STATUS = 6'h21;
   localparam logic [5:0] WORD_EVENT = 6'h22;
@@ -107,7 +109,8 @@ module pg_apb_channel
     cfg.lock_window     = 16'd64;
     cfg.freq_threshold  = COHERENCE_THRESHOLD_RESET;
     cfg.phase_threshold = COHERENCE_THRESHOLD_RESET;
-    cfg.false_threshold = '1;
+    cfg.false_high      = FALSE_HIGH_RESET;
+    cfg.false_low       = FALSE_LOW_RESET;
     return cfg;
   endfunction
 
@@ -123,6 +126,20 @@ module pg_apb_channel
     word[19:18] = cfg.monitor_pulse;
     word[20]    = cfg.phase_second_order;
     word[27:24] = cfg.bm_shift;
+    return word;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] window_word(input chan_cfg_t cfg);
+    return APB_DATA_W'({cfg.reseed_windows, cfg.lock_window});
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] schedule_word(input chan_cfg_t cfg);
+    logic [APB_DATA_W-1:0] word;
+    word        = '0;
+    word[2:0]   = cfg.freq_steps;
+    word[5:4]   = cfg.freq_step_shift;
+    word[9:8]   = cfg.freq_length_shift;
+    word[31:16] = cfg.freq_step_length;
     return word;
   endfunction
 
@@ -165,16 +182,26 @@ module pg_apb_channel
       WORD_GAIN_PHASE_TRK:   shadow_next.gain_phase.track = gain_of_word(apb_write_data);
       WORD_GAIN_PHINT_ACQ:   shadow_next.gain_phase_int.acquire = gain_of_word(apb_write_data);
       WORD_GAIN_PHINT_TRK:   shadow_next.gain_phase_int.track = gain_of_word(apb_write_data);
-      WORD_LOCK_WINDOW:      shadow_next.lock_window = apb_write_data[15:0];
+      WORD_LOCK_WINDOW: begin
+        shadow_next.lock_window    = apb_write_data[15:0];
+        shadow_next.reseed_windows = apb_write_data[17:16];
+      end
       WORD_FREQ_THRESHOLD:   shadow_next.freq_threshold = apb_write_data;
       WORD_TIMING_THRESHOLD: shadow_next.timing_threshold = apb_write_data;
       WORD_PHASE_THRESHOLD:  shadow_next.phase_threshold = apb_write_data;
-      WORD_FALSE_THRESHOLD:  shadow_next.false_threshold = apb_write_data;
+      WORD_FALSE_HIGH:       shadow_next.false_high = apb_write_data;
       WORD_RESEED_JUMP:      shadow_next.reseed_jump = apb_write_data[TIMING_DELTA_W-2:0];
       WORD_PROBE: begin
         shadow_next.probe_enable = apb_write_data[0];
         shadow_next.probe_select = probe_select_e'(apb_write_data[2:1]);
         shadow_next.probe_length = apb_write_data[31:16];
+      end
+      WORD_FALSE_LOW:        shadow_next.false_low = apb_write_data;
+      WORD_FREQ_SCHEDULE: begin
+        shadow_next.freq_steps        = apb_write_data[2:0];
+        shadow_next.freq_step_shift   = apb_write_data[5:4];
+        shadow_next.freq_length_shift = apb_write_data[9:8];
+        shadow_next.freq_step_length  = apb_write_data[31:16];
       end
       default:               ;
     endcase
@@ -183,7 +210,7 @@ module pg_apb_channel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_cfg <= cfg_reset_value();
-    end else if (apb_write_valid && (apb_word <= WORD_PROBE)) begin
+    end else if (apb_write_valid && (apb_word <= WORD_FREQ_SCHEDULE)) begin
       shadow_cfg <= shadow_next;
     end
   end
@@ -450,17 +477,19 @@ module pg_apb_channel
       WORD_GAIN_PHASE_TRK:   apb_read_data = gain_word(shadow_cfg.gain_phase.track);
       WORD_GAIN_PHINT_ACQ:   apb_read_data = gain_word(shadow_cfg.gain_phase_int.acquire);
       WORD_GAIN_PHINT_TRK:   apb_read_data = gain_word(shadow_cfg.gain_phase_int.track);
-      WORD_LOCK_WINDOW:      apb_read_data = APB_DATA_W'(shadow_cfg.lock_window);
+      WORD_LOCK_WINDOW:      apb_read_data = window_word(shadow_cfg);
       WORD_FREQ_THRESHOLD:   apb_read_data = shadow_cfg.freq_threshold;
       WORD_TIMING_THRESHOLD: apb_read_data = shadow_cfg.timing_threshold;
       WORD_PHASE_THRESHOLD:  apb_read_data = shadow_cfg.phase_threshold;
-      WORD_FALSE_THRESHOLD:  apb_read_data = shadow_cfg.false_threshold;
+      WORD_FALSE_HIGH:       apb_read_data = shadow_cfg.false_high;
       WORD_RESEED_JUMP:      apb_read_data = APB_DATA_W'(shadow_cfg.reseed_jump);
       WORD_PROBE: begin
         apb_read_data = {
           shadow_cfg.probe_length, 13'd0, shadow_cfg.probe_select, shadow_cfg.probe_enable
         };
       end
+      WORD_FALSE_LOW:        apb_read_data = shadow_cfg.false_low;
+      WORD_FREQ_SCHEDULE:    apb_read_data = schedule_word(shadow_cfg);
       WORD_STATUS:           apb_read_data = status_word;
       WORD_EVENT:            apb_read_data = APB_DATA_W'(channel_event);
       WORD_COMMIT_JOB:       apb_read_data = commit_job;

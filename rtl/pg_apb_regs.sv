@@ -94,7 +94,7 @@ module pg_apb_regs
         endcase
       end
       4'h1: begin
-        if (address_channel_word <= 6'h12) begin
+        if (address_channel_word <= 6'h14) begin
           address_target   = TARGET_CHANNEL;
           address_writable = 1'b1;
         end else if ((address_channel_word == 6'h20) || (address_channel_word == 6'h22)) begin
@@ -151,7 +151,7 @@ module pg_apb_regs
   logic shadow_write_held;
 
   assign shadow_write_held = apb_pwrite && (decode_target == TARGET_CHANNEL)
-      && (decode_channel_word <= 6'h12) && admission_busy[decode_channel];
+      && (decode_channel_word <= 6'h14) && admission_busy[decode_channel];
   assign access_taken = apb_psel && apb_penable && !apb_pready && decode_valid
       && !shadow_write_held;
   assign profile_locked_now = profile_locked[decode_profile];

@@ -3,25 +3,26 @@ module pg_lock_monitor
 #(
     parameter bit COHERENT = 1'b1
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  chan_cfg_t     [NUM_CHANNELS-1:0]      regs_active_cfg,
-    input  logic          [NUM_CHANNELS-1:0]      regs_commit_applied,
-    input  logic          [NUM_CHANNELS-1:0]      loop_monitor_context_start,
-    input  logic                                  det_loop_valid,
-    input  job_t                                  det_loop_job,
-    input  logic                                  det_loop_errors_valid,
-    input  errors_t                               det_loop_errors,
-    output lock_state_e                           monitor_loop_lock_state_s1,
-    output logic                                  monitor_loop_probe_running_s1,
-    output probe_select_e                         monitor_loop_probe_select_s1,
-    output logic                                  monitor_loop_reseed_s6,
-    output logic          [NUM_CHANNELS-1:0]      monitor_regs_lock,
-    output logic          [NUM_CHANNELS-1:0]      monitor_regs_loss,
-    output logic          [NUM_CHANNELS-1:0]      monitor_regs_false_lock,
-    output logic          [NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
-    output logic          [NUM_CHANNELS-1:0]      monitor_regs_probe_running,
-    output probe_result_t                         monitor_regs_probe
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  chan_cfg_t     [   NUM_CHANNELS-1:0]      regs_active_cfg,
+    input  logic          [   NUM_CHANNELS-1:0]      regs_commit_applied,
+    input  logic          [   NUM_CHANNELS-1:0]      loop_monitor_context_start,
+    input  logic                                     det_loop_valid,
+    input  job_t                                     det_loop_job,
+    input  logic                                     det_loop_errors_valid,
+    input  errors_t                                  det_loop_errors,
+    output lock_state_e                              monitor_loop_lock_state_s1,
+    output logic          [SCHEDULE_STEP_W-1:0]      monitor_loop_freq_step_s1,
+    output logic                                     monitor_loop_probe_running_s1,
+    output probe_select_e                            monitor_loop_probe_select_s1,
+    output logic                                     monitor_loop_reseed_s6,
+    output logic          [   NUM_CHANNELS-1:0]      monitor_regs_lock,
+    output logic          [   NUM_CHANNELS-1:0]      monitor_regs_loss,
+    output logic          [   NUM_CHANNELS-1:0]      monitor_regs_false_lock,
+    output logic          [   NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
+    output logic          [   NUM_CHANNELS-1:0]      monitor_regs_probe_running,
+    output probe_result_t                            monitor_regs_probe
 );
 
   localparam int unsigned SUMS = 4;
@@ -34,6 +35,9 @@ module pg_lock_monitor
   localparam int unsigned HOLDOFF_W = 4;
   localparam int unsigned WINDOW_W = 16;
   localparam int unsigned THRESHOLD_W = ERR_W + 8;
+  localparam int unsigned STEP_EXPONENT_W = 5;
+  localparam int unsigned STEP_COUNT_W =
+      SCHEDULE_LENGTH_W + (2 ** SCHEDULE_STEP_W - 1) * (2 ** SCHEDULE_SHIFT_W - 1);
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_JOBS = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS);
   localparam logic signed [LOCK_SUM_W-1:0] SUM_MAX = {1'b0, {(LOCK_SUM_W - 1) {1'b1}}};
   localparam logic signed [LOCK_SUM_W-1:0] SUM_MIN = {1'b1, {(LOCK_SUM_W - 1) {1'b0}}};
@@ -45,6 +49,9 @@ module pg_lock_monitor
   logic [NUM_CHANNELS-1:0][HOLDOFF_W-1:0] holdoff;
   logic [NUM_CHANNELS-1:0][WINDOW_W-1:0] window_count;
   window_sum_t [NUM_CHANNELS-1:0][SUMS-1:0] window_sum;
+  logic [NUM_CHANNELS-1:0][SCHEDULE_STEP_W-1:0] freq_step;
+  logic [NUM_CHANNELS-1:0][STEP_COUNT_W-1:0] step_count;
+  logic [NUM_CHANNELS-1:0][RESEED_WINDOWS_W-1:0] false_run;
   logic [NUM_CHANNELS-1:0] probe_running;
   probe_select_e [NUM_CHANNELS-1:0] probe_select;
   logic [NUM_CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_length;
@@ -99,6 +106,9 @@ module pg_lock_monitor
   logic [HOLDOFF_W-1:0] holdoff_s1;
   logic [WINDOW_W-1:0] window_count_s1;
   window_sum_t [SUMS-1:0] window_sum_s1;
+  logic [SCHEDULE_STEP_W-1:0] freq_step_s1;
+  logic [STEP_COUNT_W-1:0] step_count_s1;
+  logic [RESEED_WINDOWS_W-1:0] false_run_s1;
   logic errors_valid_s1;
   errors_t errors_s1;
   logic probe_running_s1;
@@ -122,16 +132,23 @@ module pg_lock_monitor
         holdoff_s1      <= HOLDOFF_JOBS;
         window_count_s1 <= '0;
         window_sum_s1   <= '0;
+        freq_step_s1    <= '0;
+        step_count_s1   <= '0;
+        false_run_s1    <= '0;
       end else begin
         lock_state_s1   <= lock_state[det_loop_job.channel];
         holdoff_s1      <= holdoff[det_loop_job.channel];
         window_count_s1 <= window_count[det_loop_job.channel];
         window_sum_s1   <= window_sum[det_loop_job.channel];
+        freq_step_s1    <= freq_step[det_loop_job.channel];
+        step_count_s1   <= step_count[det_loop_job.channel];
+        false_run_s1    <= false_run[det_loop_job.channel];
       end
     end
   end
 
   assign monitor_loop_lock_state_s1    = lock_state_s1;
+  assign monitor_loop_freq_step_s1     = freq_step_s1;
   assign monitor_loop_probe_running_s1 = probe_running_s1;
   assign monitor_loop_probe_select_s1  = probe_select_s1;
 
@@ -141,9 +158,11 @@ module pg_lock_monitor
   logic probe_add_s1;
   logic signed [ERR_W-1:0] probe_error_s1;
   window_sum_t [SUMS-1:0] addend_s1;
+  logic step_counted_s1;
 
   always_comb begin
     accumulate_s1   = !probe_running_s1 && (holdoff_s1 == '0) && errors_valid_s1;
+    step_counted_s1 = accumulate_s1 && (lock_state_s1 == LOCK_FREQ_ACQ);
     holdoff_next_s1 = holdoff_s1;
     if (!probe_running_s1 && (holdoff_s1 != '0)) begin
       holdoff_next_s1 = holdoff_s1 - 1'b1;
@@ -178,6 +197,30 @@ module pg_lock_monitor
   logic [PROBE_HALF_W:0] probe_low_s2;
   logic [PROBE_HALF_W-1:0] probe_high_s2;
   logic [PROBE_HALF_W-1:0] probe_addend_high_s2;
+  chan_cfg_t schedule_cfg;
+  logic step_counted_s2;
+  logic [SCHEDULE_STEP_W-1:0] freq_step_s2;
+  logic [STEP_COUNT_W-1:0] step_count_s2;
+  logic [STEP_COUNT_W-1:0] step_count_inc_s2;
+  logic [RESEED_WINDOWS_W-1:0] false_run_s2;
+  logic [SCHEDULE_STEP_W-1:0] schedule_steps_s2;
+  logic [SCHEDULE_SHIFT_W-1:0] schedule_length_shift_s2;
+  logic [SCHEDULE_LENGTH_W-1:0] schedule_step_length_s2;
+
+  assign schedule_cfg = regs_active_cfg[channel_s1];
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      step_counted_s2          <= step_counted_s1;
+      freq_step_s2             <= freq_step_s1;
+      step_count_s2            <= step_count_s1;
+      step_count_inc_s2        <= step_count_s1 + 1'b1;
+      false_run_s2             <= false_run_s1;
+      schedule_steps_s2        <= schedule_cfg.freq_steps;
+      schedule_length_shift_s2 <= schedule_cfg.freq_length_shift;
+      schedule_step_length_s2  <= schedule_cfg.freq_step_length;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
@@ -230,6 +273,33 @@ module pg_lock_monitor
   logic probe_done_s3;
   logic [PROBE_COUNT_W-1:0] probe_count_s3;
   logic [PROBE_SUM_W-1:0] probe_sum_s3;
+  logic step_counted_s3;
+  logic [SCHEDULE_STEP_W-1:0] freq_step_s3;
+  logic [STEP_COUNT_W-1:0] step_count_s3;
+  logic [STEP_COUNT_W-1:0] step_count_inc_s3;
+  logic [RESEED_WINDOWS_W-1:0] false_run_s3;
+  logic step_below_last_s3;
+  logic [STEP_EXPONENT_W-1:0] step_exponent_s3;
+  logic [SCHEDULE_LENGTH_W-1:0] step_base_s3;
+
+  // step length exponent and base, a zero length reads as one
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      step_counted_s3 <= step_counted_s2;
+      freq_step_s3 <= freq_step_s2;
+      step_count_s3 <= step_count_s2;
+      step_count_inc_s3 <= step_count_inc_s2;
+      false_run_s3 <= false_run_s2;
+      step_below_last_s3 <= freq_step_s2 < schedule_steps_s2;
+      step_exponent_s3   <= STEP_EXPONENT_W'(freq_step_s2)
+          * STEP_EXPONENT_W'(schedule_length_shift_s2);
+      if (schedule_step_length_s2 == '0) begin
+        step_base_s3 <= SCHEDULE_LENGTH_W'(1);
+      end else begin
+        step_base_s3 <= schedule_step_length_s2;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
@@ -255,7 +325,7 @@ module pg_lock_monitor
     end
   end
 
-  // magnitudes and window end
+  // timing magnitude, window end and step length
   chan_cfg_t magnitude_cfg;
   assign magnitude_cfg = regs_active_cfg[channel_s3];
 
@@ -265,8 +335,17 @@ module pg_lock_monitor
   logic [HOLDOFF_W-1:0] holdoff_s4;
   logic [WINDOW_W-1:0] window_count_s4;
   window_sum_t [SUMS-1:0] window_sum_s4;
-  logic [SUMS-1:0][LOCK_SUM_W-1:0] magnitude_s4;
+  logic [LOCK_SUM_W-1:0] timing_magnitude_s4;
   logic [SUMS-1:0][THRESHOLD_W-1:0] threshold_s4;
+  logic [THRESHOLD_W-1:0] false_low_s4;
+  logic [RESEED_WINDOWS_W-1:0] reseed_windows_s4;
+  logic step_counted_s4;
+  logic [SCHEDULE_STEP_W-1:0] freq_step_s4;
+  logic [STEP_COUNT_W-1:0] step_count_s4;
+  logic [STEP_COUNT_W-1:0] step_count_inc_s4;
+  logic [RESEED_WINDOWS_W-1:0] false_run_s4;
+  logic step_below_last_s4;
+  logic [STEP_COUNT_W-1:0] step_length_s4;
   logic probe_running_s4;
   logic probe_done_s4;
   logic [PROBE_COUNT_W-1:0] probe_count_s4;
@@ -283,31 +362,52 @@ module pg_lock_monitor
       threshold_s4[SUM_REFERENCE] <= magnitude_cfg.freq_threshold;
       threshold_s4[SUM_TIMING] <= magnitude_cfg.timing_threshold;
       threshold_s4[SUM_PHASE] <= magnitude_cfg.phase_threshold;
-      threshold_s4[SUM_MONITOR] <= magnitude_cfg.false_threshold;
+      threshold_s4[SUM_MONITOR] <= magnitude_cfg.false_high;
+      false_low_s4 <= magnitude_cfg.false_low;
+      reseed_windows_s4 <= magnitude_cfg.reseed_windows;
       probe_running_s4 <= probe_running_s3;
       probe_done_s4 <= probe_done_s3;
       probe_count_s4 <= probe_count_s3;
       probe_sum_s4 <= probe_sum_s3;
-      for (int k = 0; k < SUMS; k++) begin
-        magnitude_s4[k] <= window_sum_s3[k][LOCK_SUM_W-1] ? -window_sum_s3[k] : window_sum_s3[k];
+      if (window_sum_s3[SUM_TIMING][LOCK_SUM_W-1]) begin
+        timing_magnitude_s4 <= -window_sum_s3[SUM_TIMING];
+      end else begin
+        timing_magnitude_s4 <= window_sum_s3[SUM_TIMING];
       end
     end
   end
 
-  // the frequency and phase thresholds are signed and meet the signed sums,
-  // the timing and false-lock thresholds are unsigned and meet magnitudes
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      step_counted_s4    <= step_counted_s3;
+      freq_step_s4       <= freq_step_s3;
+      step_count_s4      <= step_count_s3;
+      step_count_inc_s4  <= step_count_inc_s3;
+      false_run_s4       <= false_run_s3;
+      step_below_last_s4 <= step_below_last_s3;
+      step_length_s4     <= STEP_COUNT_W'(step_base_s3) << step_exponent_s3;
+    end
+  end
+
+  // only the timing threshold is unsigned and meets a magnitude
   logic [SUMS-1:0] below_s4;
+  logic above_low_s4;
   window_sum_t reference_threshold_s4;
   window_sum_t phase_threshold_s4;
+  window_sum_t false_high_s4;
+  window_sum_t false_low_wide_s4;
 
   assign reference_threshold_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_REFERENCE]));
   assign phase_threshold_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_PHASE]));
+  assign false_high_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_MONITOR]));
+  assign false_low_wide_s4 = LOCK_SUM_W'($signed(false_low_s4));
 
   always_comb begin
     below_s4[SUM_REFERENCE] = window_sum_s4[SUM_REFERENCE] < reference_threshold_s4;
-    below_s4[SUM_TIMING] = magnitude_s4[SUM_TIMING] < LOCK_SUM_W'(threshold_s4[SUM_TIMING]);
+    below_s4[SUM_TIMING] = timing_magnitude_s4 < LOCK_SUM_W'(threshold_s4[SUM_TIMING]);
     below_s4[SUM_PHASE] = window_sum_s4[SUM_PHASE] < phase_threshold_s4;
-    below_s4[SUM_MONITOR] = magnitude_s4[SUM_MONITOR] < LOCK_SUM_W'(threshold_s4[SUM_MONITOR]);
+    below_s4[SUM_MONITOR] = window_sum_s4[SUM_MONITOR] < false_high_s4;
+    above_low_s4 = window_sum_s4[SUM_MONITOR] > false_low_wide_s4;
   end
 
   // threshold compares
@@ -318,6 +418,16 @@ module pg_lock_monitor
   logic [WINDOW_W-1:0] window_count_s5;
   window_sum_t [SUMS-1:0] window_sum_s5;
   logic [SUMS-1:0] below_s5;
+  logic above_low_s5;
+  logic [RESEED_WINDOWS_W-1:0] reseed_windows_s5;
+  logic step_counted_s5;
+  logic [SCHEDULE_STEP_W-1:0] freq_step_s5;
+  logic [STEP_COUNT_W-1:0] step_count_s5;
+  logic [STEP_COUNT_W-1:0] step_count_inc_s5;
+  logic [RESEED_WINDOWS_W-1:0] false_run_s5;
+  logic step_below_last_s5;
+  logic step_full_s5;
+  logic step_done_s5;
   logic probe_running_s5;
   logic probe_done_s5;
   logic [PROBE_COUNT_W-1:0] probe_count_s5;
@@ -336,6 +446,22 @@ module pg_lock_monitor
       probe_count_s5   <= probe_count_s4;
       probe_sum_s5     <= probe_sum_s4;
       below_s5         <= below_s4;
+      above_low_s5     <= above_low_s4;
+    end
+  end
+
+  // step length reached before and after this job's count
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      reseed_windows_s5  <= reseed_windows_s4;
+      step_counted_s5    <= step_counted_s4;
+      freq_step_s5       <= freq_step_s4;
+      step_count_s5      <= step_count_s4;
+      step_count_inc_s5  <= step_count_inc_s4;
+      false_run_s5       <= false_run_s4;
+      step_below_last_s5 <= step_below_last_s4;
+      step_full_s5       <= step_count_s4 >= step_length_s4;
+      step_done_s5       <= step_count_inc_s4 >= step_length_s4;
     end
   end
 
@@ -352,9 +478,40 @@ module pg_lock_monitor
   assign freq_good_s5   = !below_s5[SUM_REFERENCE];
   assign timing_good_s5 = below_s5[SUM_TIMING];
   assign phase_good_s5  = COHERENT ? !below_s5[SUM_PHASE] : 1'b1;
-  assign false_lock_s5  = !below_s5[SUM_MONITOR] && timing_good_s5;
+  assign false_lock_s5  = !(below_s5[SUM_MONITOR] && above_low_s5) && timing_good_s5;
 
-  // state 0 lasts exactly one window and never re-seeds
+  // schedule step and step count
+  logic [SCHEDULE_STEP_W-1:0] freq_step_advanced_s5;
+  logic [STEP_COUNT_W-1:0] step_count_advanced_s5;
+  logic schedule_complete_s5;
+
+  always_comb begin
+    freq_step_advanced_s5  = freq_step_s5;
+    step_count_advanced_s5 = step_count_s5;
+    if (step_counted_s5) begin
+      if (step_below_last_s5 && step_done_s5) begin
+        freq_step_advanced_s5  = freq_step_s5 + 1'b1;
+        step_count_advanced_s5 = '0;
+      end else if (step_below_last_s5 || !step_full_s5) begin
+        step_count_advanced_s5 = step_count_inc_s5;
+      end
+    end
+  end
+
+  // a judged job is always counted in state 0, so the last step is complete
+  // exactly when this job's count reaches its length
+  assign schedule_complete_s5 = !step_below_last_s5 && step_done_s5;
+
+  // re-seed run in tracking
+  logic [RESEED_WINDOWS_W:0] false_run_inc_s5;
+  logic [RESEED_WINDOWS_W-1:0] reseed_run_s5;
+  logic false_run_full_s5;
+
+  assign false_run_inc_s5 = false_run_s5 + 1'b1;
+  assign reseed_run_s5 = (reseed_windows_s5 == '0) ? RESEED_WINDOWS_W'(1) : reseed_windows_s5;
+  assign false_run_full_s5 = false_run_inc_s5 >= (RESEED_WINDOWS_W + 1)'(reseed_run_s5);
+
+  // state 0 never re-seeds
   always_comb begin
     lock_state_next_s5 = lock_state_s5;
     reseed_s5          = 1'b0;
@@ -363,7 +520,9 @@ module pg_lock_monitor
     if (judge_s5) begin
       unique case (lock_state_s5)
         LOCK_FREQ_ACQ: begin
-          lock_state_next_s5 = LOCK_FREQ_FINE;
+          if (schedule_complete_s5) begin
+            lock_state_next_s5 = LOCK_FREQ_FINE;
+          end
         end
         LOCK_FREQ_FINE: begin
           if (false_lock_s5) begin
@@ -385,7 +544,7 @@ module pg_lock_monitor
           end
         end
         LOCK_TRACK: begin
-          if (false_lock_s5) begin
+          if (false_lock_s5 && false_run_full_s5) begin
             reseed_s5          = 1'b1;
             loss_event_s5      = 1'b1;
             lock_state_next_s5 = LOCK_SYNC_ACQ;
@@ -401,6 +560,31 @@ module pg_lock_monitor
     end
   end
 
+  // schedule restart and false-lock run
+  logic [SCHEDULE_STEP_W-1:0] freq_step_next_s5;
+  logic [STEP_COUNT_W-1:0] step_count_next_s5;
+  logic [RESEED_WINDOWS_W-1:0] false_run_next_s5;
+
+  always_comb begin
+    freq_step_next_s5  = freq_step_advanced_s5;
+    step_count_next_s5 = step_count_advanced_s5;
+    if ((lock_state_s5 != LOCK_FREQ_ACQ) && (lock_state_next_s5 == LOCK_FREQ_ACQ)) begin
+      freq_step_next_s5  = '0;
+      step_count_next_s5 = '0;
+    end
+
+    false_run_next_s5 = false_run_s5;
+    if (judge_s5) begin
+      if ((lock_state_s5 != LOCK_TRACK) || (lock_state_next_s5 != LOCK_TRACK)) begin
+        false_run_next_s5 = '0;
+      end else if (false_lock_s5) begin
+        false_run_next_s5 = false_run_inc_s5[RESEED_WINDOWS_W-1:0];
+      end else if (false_run_s5 != '0) begin
+        false_run_next_s5 = false_run_s5 - 1'b1;
+      end
+    end
+  end
+
   channel_t channel_s6;
   lock_state_e lock_state_s6;
   logic [HOLDOFF_W-1:0] holdoff_s6;
@@ -413,6 +597,17 @@ module pg_lock_monitor
   logic probe_done_s6;
   logic [PROBE_COUNT_W-1:0] probe_count_s6;
   logic [PROBE_SUM_W-1:0] probe_sum_s6;
+  logic [SCHEDULE_STEP_W-1:0] freq_step_s6;
+  logic [STEP_COUNT_W-1:0] step_count_s6;
+  logic [RESEED_WINDOWS_W-1:0] false_run_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      freq_step_s6  <= freq_step_next_s5;
+      step_count_s6 <= step_count_next_s5;
+      false_run_s6  <= false_run_next_s5;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
@@ -445,8 +640,31 @@ module pg_lock_monitor
       probe_select  <= {NUM_CHANNELS{PROBE_TED}};
       probe_length  <= '0;
       probe_count   <= '0;
+      freq_step     <= '0;
+      step_count    <= '0;
+      false_run     <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
+        // a commit keeps the step count and holds the step within the new
+        // schedule
+        if (loop_monitor_context_start[c]) begin
+          freq_step[c]  <= '0;
+          step_count[c] <= '0;
+        end else if (commit_applied_r1[c]) begin
+          if (freq_step[c] > regs_active_cfg[c].freq_steps) begin
+            freq_step[c] <= regs_active_cfg[c].freq_steps;
+          end
+        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+          freq_step[c]  <= freq_step_s6;
+          step_count[c] <= step_count_s6;
+        end
+
+        if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
+          false_run[c] <= '0;
+        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+          false_run[c] <= false_run_s6;
+        end
+
         if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
           holdoff[c]      <= HOLDOFF_JOBS;
           window_count[c] <= '0;

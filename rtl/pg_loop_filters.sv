@@ -29,6 +29,8 @@ module pg_loop_filters
   localparam int unsigned RING_ENTRIES = LOOP_DELAY_JOBS + 1;
   localparam int unsigned RING_W = $clog2(RING_ENTRIES);
   localparam int unsigned GAIN_W = 32;
+  localparam int unsigned SCHEDULE_SUM_W = GAIN_SHIFT_W + 1;
+  localparam logic [GAIN_SHIFT_W-1:0] SHIFT_MAX = '1;
   localparam int unsigned CLAMP_W = TIMING_DELTA_W - 2;
   localparam logic signed [GAIN_W-1:0] CLAMP_MAX = TIMING_CLAMP;
   localparam logic signed [GAIN_W-1:0] CLAMP_MIN = -TIMING_CLAMP;
@@ -51,6 +53,7 @@ module pg_loop_filters
 
   // lock monitor
   lock_state_e monitor_loop_lock_state_s1;
+  logic [SCHEDULE_STEP_W-1:0] monitor_loop_freq_step_s1;
   logic monitor_loop_probe_running_s1;
   probe_select_e monitor_loop_probe_select_s1;
   logic monitor_loop_reseed_s6;
@@ -68,6 +71,7 @@ module pg_loop_filters
       .det_loop_errors_valid        (det_loop_errors_valid),
       .det_loop_errors              (det_loop_errors),
       .monitor_loop_lock_state_s1   (monitor_loop_lock_state_s1),
+      .monitor_loop_freq_step_s1    (monitor_loop_freq_step_s1),
       .monitor_loop_probe_running_s1(monitor_loop_probe_running_s1),
       .monitor_loop_probe_select_s1 (monitor_loop_probe_select_s1),
       .monitor_loop_reseed_s6       (monitor_loop_reseed_s6),
@@ -108,22 +112,30 @@ module pg_loop_filters
     end
   end
 
-  // job entry
+  // job entry, where the schedule fields are read a stage ahead of the
+  // other fields so that the scheduled shift has a stage of its own
+  chan_cfg_t entry_cfg;
   job_t job_s1;
   logic errors_valid_s1;
   logic signed [ERR_W-1:0] ted_error_s1;
   logic signed [ERR_W-1:0] fdd_error_s1;
   logic signed [ERR_W-1:0] vq_error_s1;
   logic signed [ERR_W-1:0] ped_error_s1;
+  logic [GAIN_SHIFT_W-1:0] freq_acquire_shift_s1;
+  logic [SCHEDULE_SHIFT_W-1:0] freq_step_shift_s1;
+
+  assign entry_cfg = regs_active_cfg[det_loop_job.channel];
 
   always_ff @(posedge clk) begin
     if (det_loop_valid) begin
-      job_s1          <= det_loop_job;
-      errors_valid_s1 <= det_loop_errors_valid;
-      ted_error_s1    <= det_loop_errors.ted;
-      fdd_error_s1    <= det_loop_errors.fdd;
-      vq_error_s1     <= det_loop_errors.vq;
-      ped_error_s1    <= det_loop_errors.ped;
+      job_s1                <= det_loop_job;
+      errors_valid_s1       <= det_loop_errors_valid;
+      ted_error_s1          <= det_loop_errors.ted;
+      fdd_error_s1          <= det_loop_errors.fdd;
+      vq_error_s1           <= det_loop_errors.vq;
+      ped_error_s1          <= det_loop_errors.ped;
+      freq_acquire_shift_s1 <= entry_cfg.gain_freq.acquire.shift;
+      freq_step_shift_s1    <= entry_cfg.freq_step_shift;
     end
   end
 
@@ -162,6 +174,23 @@ module pg_loop_filters
     control_s1.integrator_clear = (monitor_loop_lock_state_s1 == LOCK_FREQ_ACQ);
   end
 
+  // frequency acquisition shift of the schedule step
+  logic [SCHEDULE_SUM_W-1:0] schedule_sum_s1;
+  gain_t freq_acquire_gain_s1;
+
+  assign schedule_sum_s1 = SCHEDULE_SUM_W'(freq_acquire_shift_s1)
+      + (freq_step_shift_s1[0] ? SCHEDULE_SUM_W'(monitor_loop_freq_step_s1) : '0)
+      + (freq_step_shift_s1[1] ? SCHEDULE_SUM_W'({monitor_loop_freq_step_s1, 1'b0}) : '0);
+
+  always_comb begin
+    freq_acquire_gain_s1.mantissa = select_cfg.gain_freq.acquire.mantissa;
+    if (schedule_sum_s1 > SCHEDULE_SUM_W'(SHIFT_MAX)) begin
+      freq_acquire_gain_s1.shift = SHIFT_MAX;
+    end else begin
+      freq_acquire_gain_s1.shift = schedule_sum_s1[GAIN_SHIFT_W-1:0];
+    end
+  end
+
   job_t job_s2;
   loop_control_t control_s2;
   logic signed [ERR_W-1:0] ted_error_s2;
@@ -180,7 +209,7 @@ module pg_loop_filters
       freq_error_s2 <= freq_vq_s1 ? vq_error_s1 : fdd_error_s1;
       ped_error_s2 <= ped_error_s1;
       gain_timing_s2 <= tracking_s1 ? select_cfg.gain_timing.track : select_cfg.gain_timing.acquire;
-      gain_freq_s2 <= freq_tracking_s1 ? select_cfg.gain_freq.track : select_cfg.gain_freq.acquire;
+      gain_freq_s2 <= freq_tracking_s1 ? select_cfg.gain_freq.track : freq_acquire_gain_s1;
       gain_phase_s2 <= tracking_s1 ? select_cfg.gain_phase.track : select_cfg.gain_phase.acquire;
       gain_phase_int_s2 <= tracking_s1 ? select_cfg.gain_phase_int.track
                                        : select_cfg.gain_phase_int.acquire;

@@ -78,8 +78,16 @@ package pg_pkg;
   localparam int unsigned COHERENCE_WEIGHT_FRAC_W = 3;
   localparam int unsigned LOCK_SUM_W = 40;
   localparam logic [31:0] COHERENCE_THRESHOLD_RESET = 32'h7FFF_FFFF;
+  localparam logic [31:0] FALSE_HIGH_RESET = 32'h7FFF_FFFF;
+  localparam logic [31:0] FALSE_LOW_RESET = 32'h8000_0000;
+  localparam int unsigned RESEED_WINDOWS_W = 2;
   localparam int unsigned PROBE_SUM_W = 48;
   localparam int unsigned PROBE_COUNT_W = 16;
+
+  // frequency gain schedule
+  localparam int unsigned SCHEDULE_STEP_W = 3;
+  localparam int unsigned SCHEDULE_SHIFT_W = 2;
+  localparam int unsigned SCHEDULE_LENGTH_W = 16;
 
   // profiles
   localparam int unsigned PROFILES = 4;
@@ -173,11 +181,17 @@ package pg_pkg;
     gain_pair_t gain_phase;
     gain_pair_t gain_phase_int;
     logic [15:0] lock_window;
+    logic [RESEED_WINDOWS_W-1:0] reseed_windows;
     logic [ERR_W+7:0] freq_threshold;
     logic [ERR_W+7:0] timing_threshold;
     logic [ERR_W+7:0] phase_threshold;
-    logic [ERR_W+7:0] false_threshold;
+    logic [ERR_W+7:0] false_high;
+    logic [ERR_W+7:0] false_low;
     logic [TIMING_DELTA_W-2:0] reseed_jump;
+    logic [SCHEDULE_STEP_W-1:0] freq_steps;
+    logic [SCHEDULE_SHIFT_W-1:0] freq_step_shift;
+    logic [SCHEDULE_SHIFT_W-1:0] freq_length_shift;
+    logic [SCHEDULE_LENGTH_W-1:0] freq_step_length;
     logic probe_enable;
     probe_select_e probe_select;
     logic [PROBE_COUNT_W-1:0] probe_length;

@@ -30,6 +30,7 @@ module pg_apb_regs_checker
 );
 
   localparam int unsigned ACCESS_CYCLES_MAX = 7;
+  localparam logic [5:0] SHADOW_LAST_WORD = 6'h14;
 
   function automatic logic header_in_range(input profile_header_t header);
     return ((header.bits_per_symbol == 2'd1) || (header.bits_per_symbol == 2'd2))
@@ -116,6 +117,13 @@ module pg_apb_regs_checker
     a_context_start_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
       regs_context_start[c] |-> (sched_regs_in_flight[c] == '0) && regs_sched_hold[c]);
+    a_shadow_by_write :
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        shadow_cfg[c]
+    ) |-> $past(
+        apb_psel && apb_penable && apb_pwrite && (apb_paddr[15:12] == 4'h1)
+        && (apb_paddr[11:8] == CHANNEL_W'(c)) && (apb_paddr[7:2] <= SHADOW_LAST_WORD)
+    ));
     a_commit_uses_shadow :
     assert property (@(posedge clk) disable iff (!rst_n)
       regs_commit_applied[c] |-> (regs_active_cfg[c] == $past(

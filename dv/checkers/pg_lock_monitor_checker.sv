@@ -1,28 +1,44 @@
 module pg_lock_monitor_checker
   import pg_pkg::*;
 #(
-    parameter int unsigned HOLDOFF_W = 4
+    parameter int unsigned HOLDOFF_W = 4,
+    parameter int unsigned STEP_COUNT_W = 37
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          valid_s1,
-    input logic                                          probe_running_s1,
-    input logic                                          accumulate_s1,
-    input logic        [   HOLDOFF_W-1:0]                holdoff_s1,
-    input logic        [   HOLDOFF_W-1:0]                holdoff_next_s1,
-    input logic                                          valid_s5,
-    input logic                                          judge_s5,
-    input lock_state_e                                   lock_state_s5,
-    input lock_state_e                                   lock_state_next_s5,
-    input logic                                          reseed_s5,
-    input logic                                          false_lock_s5,
-    input logic                                          lock_event_s5,
-    input logic                                          loss_event_s5,
-    input logic        [   HOLDOFF_W-1:0]                holdoff_s6,
-    input logic        [NUM_CHANNELS-1:0]                loop_monitor_context_start,
-    input logic        [NUM_CHANNELS-1:0]                commit_applied_r1,
-    input logic        [NUM_CHANNELS-1:0]                probe_running,
-    input logic        [NUM_CHANNELS-1:0][HOLDOFF_W-1:0] holdoff
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     valid_s1,
+    input logic                                                     probe_running_s1,
+    input logic                                                     accumulate_s1,
+    input logic        [       HOLDOFF_W-1:0]                       holdoff_s1,
+    input logic        [       HOLDOFF_W-1:0]                       holdoff_next_s1,
+    input chan_cfg_t   [    NUM_CHANNELS-1:0]                       regs_active_cfg,
+    input logic                                                     valid_s2,
+    input logic        [ SCHEDULE_STEP_W-1:0]                       freq_step_s2,
+    input logic        [ SCHEDULE_STEP_W-1:0]                       schedule_steps_s2,
+    input logic                                                     valid_s5,
+    input channel_t                                                 channel_s5,
+    input logic                                                     judge_s5,
+    input logic                                                     step_counted_s5,
+    input logic        [ SCHEDULE_STEP_W-1:0]                       freq_step_s5,
+    input logic        [ SCHEDULE_STEP_W-1:0]                       freq_step_next_s5,
+    input logic        [    STEP_COUNT_W-1:0]                       step_count_s5,
+    input logic        [    STEP_COUNT_W-1:0]                       step_count_next_s5,
+    input logic        [RESEED_WINDOWS_W-1:0]                       false_run_s5,
+    input lock_state_e                                              lock_state_s5,
+    input lock_state_e                                              lock_state_next_s5,
+    input logic                                                     reseed_s5,
+    input logic                                                     false_lock_s5,
+    input logic                                                     lock_event_s5,
+    input logic                                                     loss_event_s5,
+    input logic        [       HOLDOFF_W-1:0]                       holdoff_s6,
+    input logic        [    NUM_CHANNELS-1:0]                       loop_monitor_context_start,
+    input logic        [    NUM_CHANNELS-1:0]                       commit_applied_r1,
+    input logic        [    NUM_CHANNELS-1:0]                       probe_running,
+    input logic        [    NUM_CHANNELS-1:0][       HOLDOFF_W-1:0] holdoff,
+    input lock_state_e [    NUM_CHANNELS-1:0]                       lock_state,
+    input logic        [    NUM_CHANNELS-1:0][ SCHEDULE_STEP_W-1:0] freq_step,
+    input logic        [    NUM_CHANNELS-1:0][    STEP_COUNT_W-1:0] step_count,
+    input logic        [    NUM_CHANNELS-1:0][RESEED_WINDOWS_W-1:0] false_run
 );
 
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_JOBS = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS);
@@ -40,10 +56,76 @@ module pg_lock_monitor_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s5 && reseed_s5) |-> (false_lock_s5 && (lock_state_s5 != LOCK_FREQ_ACQ)));
 
-  frequency_acquisition_lasts_one_window :
+  // frequency gain schedule
+  chan_cfg_t judged_cfg;
+  logic fall_back_s5;
+
+  assign judged_cfg   = regs_active_cfg[channel_s5];
+  assign fall_back_s5 = (lock_state_s5 != LOCK_FREQ_ACQ) && (lock_state_next_s5 == LOCK_FREQ_ACQ);
+
+  step_within_schedule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_FREQ_ACQ))
+    valid_s2 |-> (freq_step_s2 <= schedule_steps_s2));
+
+  step_advances_in_frequency_acquisition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && (freq_step_next_s5 != freq_step_s5))
+      |-> ((step_counted_s5 && (freq_step_next_s5 == freq_step_s5 + 1'b1))
+           || (fall_back_s5 && (freq_step_next_s5 == '0))));
+
+  schedule_held_when_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && !step_counted_s5 && !fall_back_s5)
+      |-> ((freq_step_next_s5 == freq_step_s5) && (step_count_next_s5 == step_count_s5)));
+
+  frequency_acquisition_ends_at_last_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && (lock_state_s5 == LOCK_FREQ_ACQ) && (lock_state_next_s5 != LOCK_FREQ_ACQ))
+      |-> ((lock_state_next_s5 == LOCK_FREQ_FINE) && (freq_step_s5 == judged_cfg.freq_steps)));
+
+  frequency_acquisition_one_window_without_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_FREQ_ACQ) && (judged_cfg.freq_steps == '0)
+     && (judged_cfg.freq_step_length <= SCHEDULE_LENGTH_W'(1)))
       |-> (lock_state_next_s5 == LOCK_FREQ_FINE));
+
+  // false-lock run, kept here from the judged windows alone
+  logic [NUM_CHANNELS-1:0][RESEED_WINDOWS_W-1:0] expected_run;
+  logic [RESEED_WINDOWS_W-1:0] reseed_windows_s5;
+  logic [RESEED_WINDOWS_W:0] run_after_s5;
+
+  assign reseed_windows_s5 = (judged_cfg.reseed_windows == '0) ? RESEED_WINDOWS_W'(1)
+      : judged_cfg.reseed_windows;
+  assign run_after_s5 = expected_run[channel_s5] + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_run <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (loop_monitor_context_start[c] || commit_applied_r1[c]) begin
+          expected_run[c] <= '0;
+        end else if (valid_s5 && judge_s5 && (channel_s5 == channel_t'(c))) begin
+          if ((lock_state_s5 != LOCK_TRACK) || (lock_state_next_s5 != LOCK_TRACK)) begin
+            expected_run[c] <= '0;
+          end else if (false_lock_s5) begin
+            expected_run[c] <= run_after_s5[RESEED_WINDOWS_W-1:0];
+          end else if (expected_run[c] != '0) begin
+            expected_run[c] <= expected_run[c] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  false_run_read_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s5 |-> (false_run_s5 == expected_run[channel_s5]));
+
+  tracking_reseeds_after_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_TRACK) && false_lock_s5)
+      |-> (reseed_s5 == (run_after_s5 >= (RESEED_WINDOWS_W + 1)'(reseed_windows_s5))));
 
   // hold-off
   holdoff_after_reseed :
@@ -66,12 +148,26 @@ module pg_lock_monitor_checker
     context_start_ends_probe :
     assert property (@(posedge clk) disable iff (!rst_n)
       (loop_monitor_context_start[c] && !commit_applied_r1[c]) |=> !probe_running[c]);
+
+    context_start_clears_schedule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      loop_monitor_context_start[c]
+        |=> ((freq_step[c] == '0) && (step_count[c] == '0) && (false_run[c] == '0)));
+
+    commit_limits_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      commit_applied_r1[c] |=> (freq_step[c] <= regs_active_cfg[c].freq_steps));
+
+    run_only_in_tracking :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (lock_state[c] != LOCK_TRACK) |-> (false_run[c] == '0));
   end
 
 endmodule
 
 bind pg_lock_monitor pg_lock_monitor_checker #(
-    .HOLDOFF_W(HOLDOFF_W)
+    .HOLDOFF_W   (HOLDOFF_W),
+    .STEP_COUNT_W(STEP_COUNT_W)
 ) u_lock_monitor_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
@@ -80,8 +176,19 @@ bind pg_lock_monitor pg_lock_monitor_checker #(
     .accumulate_s1             (accumulate_s1),
     .holdoff_s1                (holdoff_s1),
     .holdoff_next_s1           (holdoff_next_s1),
+    .regs_active_cfg           (regs_active_cfg),
+    .valid_s2                  (valid_s2),
+    .freq_step_s2              (freq_step_s2),
+    .schedule_steps_s2         (schedule_steps_s2),
     .valid_s5                  (valid_s5),
+    .channel_s5                (channel_s5),
     .judge_s5                  (judge_s5),
+    .step_counted_s5           (step_counted_s5),
+    .freq_step_s5              (freq_step_s5),
+    .freq_step_next_s5         (freq_step_next_s5),
+    .step_count_s5             (step_count_s5),
+    .step_count_next_s5        (step_count_next_s5),
+    .false_run_s5              (false_run_s5),
     .lock_state_s5             (lock_state_s5),
     .lock_state_next_s5        (lock_state_next_s5),
     .reseed_s5                 (reseed_s5),
@@ -92,5 +199,9 @@ bind pg_lock_monitor pg_lock_monitor_checker #(
     .loop_monitor_context_start(loop_monitor_context_start),
     .commit_applied_r1         (commit_applied_r1),
     .probe_running             (probe_running),
-    .holdoff                   (holdoff)
+    .holdoff                   (holdoff),
+    .lock_state                (lock_state),
+    .freq_step                 (freq_step),
+    .step_count                (step_count),
+    .false_run                 (false_run)
 );

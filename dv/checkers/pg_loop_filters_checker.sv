@@ -1,37 +1,43 @@
 module pg_loop_filters_checker
   import pg_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic          [NUM_CHANNELS-1:0]      regs_commit_applied,
-    input logic          [NUM_CHANNELS-1:0]      context_start,
-    input logic                                  det_loop_valid,
-    input job_t                                  det_loop_job,
-    input logic                                  loop_sched_done_valid,
-    input channel_t                              loop_sched_done_channel,
-    input logic          [NUM_CHANNELS-1:0]      monitor_regs_lock,
-    input logic          [NUM_CHANNELS-1:0]      monitor_regs_loss,
-    input logic          [NUM_CHANNELS-1:0]      monitor_regs_false_lock,
-    input logic          [NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
-    input logic          [NUM_CHANNELS-1:0]      monitor_regs_probe_running,
-    input probe_result_t                         monitor_regs_probe,
-    input logic                                  valid_s1,
-    input lock_state_e                           lock_state_s1,
-    input logic                                  probe_running_s1,
-    input probe_select_e                         probe_select_s1,
-    input logic                                  phase_update_s1,
-    input logic                                  freq_update_s1,
-    input logic                                  valid_s5,
-    input logic                                  integrator_clear_s5,
-    input logic signed   [            31:0]      integrator_s6,
-    input logic                                  front_loop_read_valid,
-    input channel_t                              front_loop_read_channel,
-    input logic          [             1:0]      front_loop_read_slot,
-    input logic                                  valid_s7,
-    input job_t                                  job_s7
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic          [   NUM_CHANNELS-1:0]      regs_commit_applied,
+    input logic          [   NUM_CHANNELS-1:0]      context_start,
+    input logic                                     det_loop_valid,
+    input job_t                                     det_loop_job,
+    input logic                                     loop_sched_done_valid,
+    input channel_t                                 loop_sched_done_channel,
+    input logic          [   NUM_CHANNELS-1:0]      monitor_regs_lock,
+    input logic          [   NUM_CHANNELS-1:0]      monitor_regs_loss,
+    input logic          [   NUM_CHANNELS-1:0]      monitor_regs_false_lock,
+    input logic          [   NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
+    input logic          [   NUM_CHANNELS-1:0]      monitor_regs_probe_running,
+    input probe_result_t                            monitor_regs_probe,
+    input chan_cfg_t     [   NUM_CHANNELS-1:0]      regs_active_cfg,
+    input logic                                     valid_s1,
+    input job_t                                     job_s1,
+    input lock_state_e                              lock_state_s1,
+    input logic          [SCHEDULE_STEP_W-1:0]      freq_step_s1,
+    input gain_t                                    gain_freq_s2,
+    input logic                                     probe_running_s1,
+    input probe_select_e                            probe_select_s1,
+    input logic                                     phase_update_s1,
+    input logic                                     freq_update_s1,
+    input logic                                     valid_s2,
+    input logic                                     valid_s5,
+    input logic                                     integrator_clear_s5,
+    input logic signed   [               31:0]      integrator_s6,
+    input logic                                     front_loop_read_valid,
+    input channel_t                                 front_loop_read_channel,
+    input logic          [                1:0]      front_loop_read_slot,
+    input logic                                     valid_s7,
+    input job_t                                     job_s7
 );
 
   localparam int unsigned WRITE_BACK_CYCLES = 32;
+  localparam int unsigned SHIFT_MAX = 2 ** GAIN_SHIFT_W - 1;
 
   // window judgements only, a context start returns to 0 separately
   function automatic logic legal_transition(input logic [1:0] from, input logic [1:0] to);
@@ -227,6 +233,34 @@ module pg_loop_filters_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s5 && integrator_clear_s5) |=> (integrator_s6 == '0));
 
+  // frequency gain of the schedule step
+  chan_cfg_t entry_cfg;
+  int unsigned scheduled_shift;
+  gain_t expected_freq_gain;
+
+  assign entry_cfg = regs_active_cfg[job_s1.channel];
+  assign scheduled_shift = int'(entry_cfg.gain_freq.acquire.shift)
+      + int'(freq_step_s1) * int'(entry_cfg.freq_step_shift);
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      if (lock_state_s1 == LOCK_FREQ_ACQ) begin
+        expected_freq_gain.mantissa <= entry_cfg.gain_freq.acquire.mantissa;
+        if (scheduled_shift > SHIFT_MAX) begin
+          expected_freq_gain.shift <= GAIN_SHIFT_W'(SHIFT_MAX);
+        end else begin
+          expected_freq_gain.shift <= GAIN_SHIFT_W'(scheduled_shift);
+        end
+      end else begin
+        expected_freq_gain <= entry_cfg.gain_freq.track;
+      end
+    end
+  end
+
+  freq_gain_of_lock_state_and_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s2 |-> (gain_freq_s2 == expected_freq_gain));
+
   phase_held_in_frequency_acquisition :
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s1 && (lock_state_s1 == LOCK_FREQ_ACQ)) |-> !phase_update_s1);
@@ -258,12 +292,17 @@ bind pg_loop_filters pg_loop_filters_checker u_loop_filters_checker (
     .monitor_regs_lock_state   (monitor_regs_lock_state),
     .monitor_regs_probe_running(monitor_regs_probe_running),
     .monitor_regs_probe        (monitor_regs_probe),
+    .regs_active_cfg           (regs_active_cfg),
     .valid_s1                  (valid_s1),
+    .job_s1                    (job_s1),
     .lock_state_s1             (monitor_loop_lock_state_s1),
+    .freq_step_s1              (monitor_loop_freq_step_s1),
+    .gain_freq_s2              (gain_freq_s2),
     .probe_running_s1          (monitor_loop_probe_running_s1),
     .probe_select_s1           (monitor_loop_probe_select_s1),
     .phase_update_s1           (control_s1.phase_update),
     .freq_update_s1            (control_s1.freq_update),
+    .valid_s2                  (valid_s2),
     .valid_s5                  (valid_s5),
     .integrator_clear_s5       (control_s5.integrator_clear),
     .integrator_s6             (integrator_s6),
