@@ -64,7 +64,7 @@ void test_rates(Bench &bench) {
   const unsigned channels[5] = {3, 0, 9, 15, 6};
   for (unsigned k = 0; k < 5; ++k) {
     const pg::Config config = gmsk_config(gmsk.loop, 1, rates[k], sps[k]);
-    start_channel(bench, channels[k], config, modulator(bench, sps[k], 12.0 + k, 200 + k));
+    start_channel(bench, channels[k], config, modulator(sps[k], 12.0 + k, 200 + k));
   }
   bench.run(360000);
   check_all(bench, 400000);
@@ -82,7 +82,7 @@ void test_global_reset(Bench &bench) {
   const Gmsk gmsk = load_gmsk();
   bench.load_profile(0, gmsk.profile);
   for (unsigned c = 0; c < 3; ++c)
-    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 8000, 0x4000), modulator(bench, 0x4000, 15.0, 300 + c));
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 8000, 0x4000), modulator(0x4000, 15.0, 300 + c));
   bench.run(80000);
 
   // reset while a beat of the disabled channel 5 waits at the port
@@ -115,7 +115,7 @@ void test_global_reset(Bench &bench) {
 
   bench.load_profile(0, gmsk.profile);
   for (unsigned c = 1; c < 4; ++c)
-    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 8000, 0x4000), modulator(bench, 0x4000, 15.0, 310 + c));
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 8000, 0x4000), modulator(0x4000, 15.0, 310 + c));
   bench.run(120000);
   check_all(bench, 200000);
 }
@@ -125,7 +125,7 @@ void test_backpressure(Bench &bench) {
   const Gmsk gmsk = load_gmsk();
   bench.load_profile(2, gmsk.profile);
   for (unsigned c = 0; c < 12; ++c)
-    start_channel(bench, c, gmsk_config(gmsk.loop, 2, 10000, 0x4000), modulator(bench, 0x4000, 14.0, 400 + c));
+    start_channel(bench, c, gmsk_config(gmsk.loop, 2, 10000, 0x4000), modulator(0x4000, 14.0, 400 + c));
   for (unsigned round = 0; round < 12; ++round) {
     bench.set_ready_probability(0.3);
     bench.run(9000);
@@ -149,7 +149,7 @@ void test_soft_reset(Bench &bench) {
   bench.set_ready_probability(0.8);
   std::shared_ptr<SampleSource> sources[4];
   for (unsigned c = 0; c < 4; ++c) {
-    sources[c] = modulator(bench, 0x4000, 13.0, 500 + c);
+    sources[c] = modulator(0x4000, 13.0, 500 + c);
     start_channel(bench, 4 + c, gmsk_config(gmsk.loop, 3, 10000 - 1000 * c, 0x4000), sources[c]);
   }
   for (unsigned round = 0; round < 3; ++round) {
@@ -174,7 +174,7 @@ void test_reconfigure(Bench &bench) {
   pg::Config configs[4];
   for (unsigned c = 0; c < 4; ++c) {
     configs[c] = gmsk_config(gmsk.loop, 0, 5000, 0x4000);
-    start_channel(bench, c, configs[c], modulator(bench, 0x4000, 13.0, 600 + c));
+    start_channel(bench, c, configs[c], modulator(0x4000, 13.0, 600 + c));
   }
   bench.run(70000);
 
@@ -183,7 +183,7 @@ void test_reconfigure(Bench &bench) {
   pg::Config changed = gmsk_config(gmsk.loop, 1, 7000, 0x4800);
   CommitResult result = bench.commit(2, changed);
   if (!result.applied) bench.error("reconfiguration of channel 2 refused");
-  bench.set_stream(2, modulator(bench, 0x4800, 13.0, 611), input_rate(changed));
+  bench.set_stream(2, modulator(0x4800, 13.0, 611), input_rate(changed));
   if (bench.apb_read(channel_base(2) + kRegActiveSymrate) != 7000) bench.error("ACTIVE_SYMRATE after commit");
 
   // loop change on channel 0 without a new context
@@ -237,13 +237,14 @@ void test_flood(Bench &bench) {
   bench.load_profile(0, gmsk.profile);
   bench.set_ready_probability(0.9);
   for (unsigned c = 0; c < 4; ++c)
-    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 13.0, 700 + c));
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(0x4000, 13.0, 700 + c));
 
   // zero timing gain keeps the positions of the flooded channel independent of its data
   pg::Config flooded = gmsk_config(gmsk.loop, 0, 2000, 0x5000);
   flooded.reg[pg::REG_GAIN_TIMING_ACQ] = 0;
   flooded.reg[pg::REG_GAIN_TIMING_TRK] = 0;
-  flooded.reg[pg::REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+  flooded.reg[pg::REG_FALSE_HIGH] = 0x7FFFFFFFu;
+  flooded.reg[pg::REG_FALSE_LOW] = 0x80000000u;
   start_channel(bench, 9, flooded, std::make_shared<NoiseSource>(77, 6000));
   bench.uncheck(9);
   bench.run(20000);
@@ -280,7 +281,7 @@ void test_full_load(Bench &bench) {
     if (c == 7)
       source = std::make_shared<NoiseSource>(800 + c, 8000);
     else
-      source = modulator(bench, 0x4000, 12.0 + c % 4, 800 + c);
+      source = modulator(0x4000, 12.0 + c % 4, 800 + c);
     start_channel(bench, c, configs[c], source);
   }
   const unsigned reconfigured = 4, flooded = 10;
@@ -329,7 +330,7 @@ void test_load(Bench &bench) {
   const Gmsk gmsk = load_gmsk();
   bench.load_profile(0, gmsk.profile);
   for (unsigned c = 0; c < load_channels; ++c)
-    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 14.0, 900 + c));
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(0x4000, 14.0, 900 + c));
   bench.run(150000);
   check_all(bench, 200000);
 }
@@ -347,7 +348,8 @@ pg::Config detection_config(const LoopSettings &loop, uint32_t symrate) {
   config.reg[pg::REG_GAIN_PHINT_ACQ] = 0;
   config.reg[pg::REG_GAIN_PHINT_TRK] = 0;
   config.reg[pg::REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
-  config.reg[pg::REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[pg::REG_FALSE_HIGH] = 0x7FFFFFFFu;
+  config.reg[pg::REG_FALSE_LOW] = 0x80000000u;
   return config;
 }
 
@@ -479,7 +481,8 @@ void test_probe_false_crossing(Bench &bench) {
   const uint64_t file_window = loop.number("lock_window");
   config.reg[pg::REG_TIMING_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_timing")) * window / file_window);
   config.reg[pg::REG_PHASE_THRESHOLD] = loop.number("threshold_phase");
-  config.reg[pg::REG_FALSE_THRESHOLD] = 18 * window;
+  config.reg[pg::REG_FALSE_HIGH] = 18 * window;
+  config.reg[pg::REG_FALSE_LOW] = uint32_t(-int64_t(18 * window));
   config.reg[pg::REG_RESEED_JUMP] = 0x10000;
   pg::Config probing = config;
   probing.reg[pg::REG_PROBE] = 1 | (length << 16);

@@ -32,7 +32,7 @@ Setup setup(Bench &bench) {
   s.gmsk = load_gmsk();
   bench.load_profile(0, s.gmsk.profile);
   s.config = gmsk_config(s.gmsk.loop, 0, kSymbolRate, kSps);
-  s.window = s.config.reg[pg::REG_LOCK_WINDOW];
+  s.window = s.config.lock_window();
   return s;
 }
 
@@ -73,7 +73,8 @@ void test_noise_only(Bench &bench) {
   start_neighbours(bench, s.config, neighbours, 700);
   EventWatch watch(bench, kEventLock | kEventLoss | kEventFalseLock);
   pg::Config eager = s.config;
-  eager.reg[pg::REG_FALSE_THRESHOLD] = 0;
+  eager.reg[pg::REG_FALSE_HIGH] = 0;
+  eager.reg[pg::REG_FALSE_LOW] = 0;
   for (size_t k = 0; k < noisy.size(); ++k)
     start_channel(bench, noisy[k], eager, std::make_shared<NoiseSource>(noise_seeds[k], 12000));
 
@@ -164,10 +165,10 @@ void test_noise_only_3rc(Bench &bench) {
   char text[320];
   std::snprintf(text, sizeof text,
                 "3RC loop file settings: CTRL 0x%08x, LOCK_WINDOW %u, FREQ_THRESHOLD 0x%08x, TIMING_THRESHOLD %u, "
-                "PHASE_THRESHOLD 0x%08x, FALSE_THRESHOLD %u, RESEED_JUMP 0x%x",
+                "PHASE_THRESHOLD 0x%08x, FALSE_HIGH %d, FALSE_LOW %d, LOCK_WINDOW bits 17:16 %u, RESEED_JUMP 0x%x",
                 config.reg[pg::REG_CTRL], config.reg[pg::REG_LOCK_WINDOW], config.reg[pg::REG_FREQ_THRESHOLD],
                 config.reg[pg::REG_TIMING_THRESHOLD], config.reg[pg::REG_PHASE_THRESHOLD],
-                config.reg[pg::REG_FALSE_THRESHOLD], config.reg[pg::REG_RESEED_JUMP]);
+                config.false_high(), config.false_low(), config.reseed_windows(), config.reg[pg::REG_RESEED_JUMP]);
   bench.note(text);
 
   // each part runs its own noise for its share of the symbols

@@ -41,7 +41,7 @@ uint32_t read_channel(Bench &bench, unsigned channel, uint32_t offset) {
 void start_full_load(Bench &bench, const Gmsk &gmsk, unsigned channels, uint64_t seed) {
   bench.load_profile(0, gmsk.profile);
   for (unsigned c = 0; c < channels; ++c)
-    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 14.0, seed + c));
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(0x4000, 14.0, seed + c));
 }
 
 // Stall m_axis until a full-rate channel gets at most half its jobs, which happens only once the
@@ -227,9 +227,9 @@ void test_shadow_admission(Bench &bench) {
   const Gmsk gmsk = load_gmsk();
   bench.load_profile(0, gmsk.profile);
   for (unsigned c = 0; c < 3; ++c)
-    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 14.0, 800 + c));
+    start_channel(bench, c, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(0x4000, 14.0, 800 + c));
   const unsigned target = 5;
-  start_channel(bench, target, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 14.0, 805));
+  start_channel(bench, target, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(0x4000, 14.0, 805));
 
   // the target's contexts change with the timing of each write, so only its registers are checked
   bench.uncheck(target);
@@ -304,7 +304,7 @@ void test_shadow_admission(Bench &bench) {
 void test_reset_in_flight(Bench &bench) {
   const Gmsk gmsk = load_gmsk();
   bench.load_profile(0, gmsk.profile);
-  start_channel(bench, 0, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 14.0, 820));
+  start_channel(bench, 0, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(0x4000, 14.0, 820));
 
   // short windows at scaled thresholds give a result every 32 jobs, and at 2.5 Msym/s one job is in flight
   const unsigned target = 3;
@@ -314,7 +314,7 @@ void test_reset_in_flight(Bench &bench) {
     const uint32_t value = config.reg[r];
     if (value != 0x80000000u && value != 0xFFFFFFFFu) config.reg[r] = uint32_t(int32_t(value) / 8);
   }
-  auto source = std::make_shared<LookaheadSource>(modulator(bench, 0x4010, 12.0, 823));
+  auto source = std::make_shared<LookaheadSource>(modulator(0x4010, 12.0, 823));
   bench.apb_write(kRegIrqEnable, kEventResults);
   start_channel(bench, target, config, source);
   const uint32_t base = channel_base(target);
@@ -392,10 +392,10 @@ void test_reset_in_flight(Bench &bench) {
 void test_commit_at_apply(Bench &bench) {
   const Gmsk gmsk = load_gmsk();
   bench.load_profile(0, gmsk.profile);
-  start_channel(bench, 0, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(bench, 0x4000, 14.0, 840));
+  start_channel(bench, 0, gmsk_config(gmsk.loop, 0, 10000, 0x4000), modulator(0x4000, 14.0, 840));
   const unsigned target = 6;
   const pg::Config config = gmsk_config(gmsk.loop, 0, 10000, 0x4000);
-  start_channel(bench, target, config, modulator(bench, 0x4000, 14.0, 846));
+  start_channel(bench, target, config, modulator(0x4000, 14.0, 846));
   bench.run(10000);
 
   // with no sample and no job in flight the apply cycle is fixed for each slot phase
@@ -509,7 +509,7 @@ void test_profile_header(Bench &bench) {
     pg::Config running = gmsk_config(gmsk.loop, 0, 5000, 0x4000);
     const unsigned neighbour = 13;
     if (!bench.channel(neighbour).active.enable())
-      start_channel(bench, neighbour, running, modulator(bench, 0x4000, 14.0, 873));
+      start_channel(bench, neighbour, running, modulator(0x4000, 14.0, 873));
     bench.run(3000);
     pg::Config moved = running;
     moved.reg[pg::REG_CTRL] = (moved.reg[pg::REG_CTRL] & ~6u) | (1u << 1);

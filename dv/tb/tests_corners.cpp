@@ -45,16 +45,15 @@ pg::Config mode_config(const Mode &mode, uint32_t symrate, uint32_t sps) {
   return gmsk_config(mode.loop, mode.profile, symrate, sps);
 }
 
-std::shared_ptr<ModulatorSource> mode_source(Bench &bench, const Mode &mode, double es_n0_db, double freq_offset,
-                                             uint64_t seed) {
-  std::uniform_real_distribution<double> unit(0.0, 1.0);
+std::shared_ptr<ModulatorSource> mode_source(const Mode &mode, double es_n0_db, double freq_offset, uint64_t stream) {
+  pg::Xoshiro256 draw(stimulus_seed(stream));
   pg::CpmSettings settings = mode.signal;
-  settings.timing_offset = unit(bench.random());
-  settings.phase_offset = 6.283185307 * unit(bench.random());
+  settings.timing_offset = draw.uniform();
+  settings.phase_offset = 6.283185307 * draw.uniform();
   settings.freq_offset = freq_offset;
   settings.noise = true;
   settings.es_n0_db = es_n0_db;
-  settings.seed = seed;
+  settings.seed = draw.next();
   return std::make_shared<ModulatorSource>(settings);
 }
 
@@ -468,7 +467,7 @@ void test_isolation(Bench &bench, Disturbance kind) {
     if (c == disturbed && kind == Disturbance::noise)
       source = std::make_shared<NoiseSource>(1100 + c, 8000);
     else
-      source = modulator(bench, 0x4000, 12.0 + c % 4, 1100 + c);
+      source = modulator(0x4000, 12.0 + c % 4, 1100 + c);
     start_channel(bench, c, config, source);
   }
   LagCheck lag;
@@ -483,7 +482,7 @@ void test_isolation(Bench &bench, Disturbance kind) {
     bench.pause(disturbed);
     const pg::Config changed = mode_config(quaternary, kFullRate, 0x4000);
     if (!bench.commit(disturbed, changed).applied) bench.error("change to quaternary 3RC refused");
-    bench.set_stream(disturbed, mode_source(bench, quaternary, 14.0, 0.001, 1150), input_rate(changed));
+    bench.set_stream(disturbed, mode_source(quaternary, 14.0, 0.001, 1150), input_rate(changed));
   } else if (kind == Disturbance::flood) {
     jobs_before = bench.apb_read(channel_base(disturbed) + kRegJobCount);
     flood_start = bench.cycle();
@@ -540,7 +539,7 @@ void test_mode_change(Bench &bench) {
 
   const pg::Config neighbour = mode_config(modes[0], kFullRate, 0x4000);
   for (unsigned c : except(12, changed))
-    start_channel(bench, c, neighbour, modulator(bench, 0x4000, 13.0 + c % 3, 1200 + c));
+    start_channel(bench, c, neighbour, modulator(0x4000, 13.0 + c % 3, 1200 + c));
 
   std::vector<std::shared_ptr<ModulatorSource>> sources;
   std::vector<int64_t> lock_job(modes.size(), -1);
@@ -549,7 +548,7 @@ void test_mode_change(Bench &bench) {
   lag.channels = except(12, 12);
   for (size_t m = 0; m < modes.size(); ++m) {
     const pg::Config config = mode_config(modes[m], kFullRate, 0x4000);
-    sources.push_back(mode_source(bench, modes[m], es_n0_db, freq_offset, 1250 + m));
+    sources.push_back(mode_source(modes[m], es_n0_db, freq_offset, 1250 + m));
     bps.push_back(modes[m].coefficients.bps());
     if (m == 0) {
       start_channel(bench, changed, config, sources.back());
@@ -631,12 +630,12 @@ void test_slow_channel(Bench &bench) {
   bench.set_ready_probability(0.9);
   const unsigned slow = 13;
   for (unsigned c = 0; c < 11; ++c)
-    start_channel(bench, c, mode_config(gmsk, kFullRate, 0x4000), modulator(bench, 0x4000, 13.0, 1300 + c));
+    start_channel(bench, c, mode_config(gmsk, kFullRate, 0x4000), modulator(0x4000, 13.0, 1300 + c));
 
   const pg::Config config = mode_config(gmsk, kSlowRate, 0x4000);
   if (!bench.commit(slow, config).applied) throw TestFailure("commit of the slow channel refused");
   const uint64_t enabled = bench.cycle();
-  auto source = modulator(bench, 0x4000, 14.0, 1350);
+  auto source = modulator(0x4000, 14.0, 1350);
   bench.set_stream(slow, source, 0);
 
   // idle until the credit has saturated, then bursts of 96 samples every 300,000 cycles
@@ -766,7 +765,7 @@ void test_reset_neighbours(Bench &bench) {
   bench.set_ready_probability(0.8);
   const unsigned target = 9;
   const pg::Config config = mode_config(gmsk, kFullRate, 0x4000);
-  for (unsigned c = 0; c < 12; ++c) start_channel(bench, c, config, modulator(bench, 0x4000, 13.0, 1400 + c));
+  for (unsigned c = 0; c < 12; ++c) start_channel(bench, c, config, modulator(0x4000, 13.0, 1400 + c));
   const uint32_t base = channel_base(target);
 
   char text[240];

@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "../tests/acquisition/acquisition.h"
 #include "pg_float_model.h"
 #include "top_tests.h"
 
@@ -78,19 +79,13 @@ struct MonitorKey {
 const MonitorKey kMonitorKeys[] = {
     {"lock_window", pg::REG_LOCK_WINDOW},           {"threshold_freq", pg::REG_FREQ_THRESHOLD},
     {"threshold_timing", pg::REG_TIMING_THRESHOLD}, {"threshold_phase", pg::REG_PHASE_THRESHOLD},
-    {"threshold_false", pg::REG_FALSE_THRESHOLD},   {"reseed_jump", pg::REG_RESEED_JUMP},
+    {"reseed_jump", pg::REG_RESEED_JUMP},
 };
 
 bool monitor_key(const std::string &key) {
   for (const char *prefix : {"threshold_", "lock_", "monitor_", "reseed_"})
     if (key.rfind(prefix, 0) == 0) return true;
   return false;
-}
-
-// the noncoherent build takes the _nc variant of a key where the loop file has one
-std::string build_key(const LoopSettings &loop, const std::string &key) {
-  if (!coherent_build && loop.has(key + "_nc")) return key + "_nc";
-  return key;
 }
 
 // A monitor key of the loop file that no register takes fails the test, so a loop file with new
@@ -100,7 +95,8 @@ void apply_monitor(const LoopSettings &loop, pg::Config &config) {
     if (!monitor_key(entry.first)) continue;
     bool known = false;
     for (const std::string base : {"monitor_pulse", "lock_window", "threshold_freq", "threshold_timing",
-                                   "threshold_phase", "threshold_false", "reseed_jump"})
+                                   "threshold_phase", "threshold_false", "threshold_false_high",
+                                   "threshold_false_low", "reseed_windows", "reseed_jump"})
       known |= entry.first == base || entry.first == base + "_nc";
     for (const std::string sps : {"sps4", "sps6", "sps8"}) known |= entry.first == "reseed_jump_nc_" + sps;
     if (!known) throw TestFailure("loop file monitor setting " + entry.first + " has no register in this test");
@@ -113,12 +109,15 @@ void apply_monitor(const LoopSettings &loop, pg::Config &config) {
       throw TestFailure("loop file has no key " + key);
   }
 
+  apply_false_lock(loop, config);
+
   // these runs are at 4 samples per symbol, where the noncoherent jump has its own key
   if (!coherent_build && loop.has("reseed_jump_nc_sps4"))
     config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump_nc_sps4");
 
   // a zero jump would re-seed without moving the timing
-  if (config.reg[pg::REG_FALSE_THRESHOLD] != 0xFFFFFFFFu && config.reseed_jump() == 0)
+  const bool band = config.reg[pg::REG_FALSE_HIGH] != 0x7FFFFFFFu || config.reg[pg::REG_FALSE_LOW] != 0x80000000u;
+  if (band && config.reseed_jump() == 0)
     throw TestFailure("loop file enables false-lock detection but gives no reseed_jump");
 
   const uint32_t monitor = loop.number(build_key(loop, "monitor_pulse"));
@@ -129,10 +128,11 @@ std::string monitor_text(const pg::Config &config) {
   char text[200];
   std::snprintf(text, sizeof text,
                 "monitor pulse %u, LOCK_WINDOW %u, FREQ_THRESHOLD %u, TIMING_THRESHOLD %u, PHASE_THRESHOLD %u, "
-                "FALSE_THRESHOLD %u, RESEED_JUMP 0x%x",
+                "FALSE_HIGH %d, FALSE_LOW %d, re-seed run %u, FREQ_SCHEDULE 0x%08x, RESEED_JUMP 0x%x",
                 config.monitor_pulse(), config.lock_window(), config.reg[pg::REG_FREQ_THRESHOLD],
                 config.reg[pg::REG_TIMING_THRESHOLD], config.reg[pg::REG_PHASE_THRESHOLD],
-                config.reg[pg::REG_FALSE_THRESHOLD], config.reseed_jump());
+                config.false_high(), config.false_low(), config.reseed_run_length(), config.reg[pg::REG_FREQ_SCHEDULE],
+                config.reseed_jump());
   return text;
 }
 
@@ -228,9 +228,9 @@ Counters counters(Bench &bench, unsigned channel) {
           bench.apb_read(base + kRegSlipCount)};
 }
 
-// BER check against the double-precision model on the same samples. A channel where either model
-// has hung at a false timing or phase point is left out of the comparison, because a hang-up is a
-// loop event and not a detection loss, and the count is printed instead.
+// BER check against the double-precision model on the same samples. Every channel is counted. A
+// channel that either model leaves outside tracking, or stuck at a false timing or phase point,
+// fails the test.
 const double kGapRatio = 1.3;
 const uint64_t kGapErrors = 10;
 const double kHangBer = 0.05;
@@ -239,7 +239,7 @@ const unsigned kBerChannels = 12;
 const uint64_t kBerSymbols = 36000;
 const size_t kSettle = 3000;
 
-void test_ber(Bench &bench, const Mode &mode, uint64_t seed_base) {
+void test_ber(Bench &bench, const Mode &mode, uint64_t stream_base) {
   const ModeFiles files(mode);
   const Receiver receiver = ber_receiver(files, mode);
   bench.load_profile(mode.slot, files.profile);
@@ -247,17 +247,20 @@ void test_ber(Bench &bench, const Mode &mode, uint64_t seed_base) {
   std::snprintf(text, sizeof text, "%s, %u states, CTRL 0x%08x, %s", mode.name.c_str(), files.profile.states(),
                 receiver.config.reg[pg::REG_CTRL], monitor_text(receiver.config).c_str());
   bench.note(text);
+  std::snprintf(text, sizeof text, "test seed %" PRIu64 ", streams %" PRIu64 " to %" PRIu64, test_seed, stream_base,
+                stream_base + kBerChannels - 1);
+  bench.note(text);
 
-  std::uniform_real_distribution<double> unit(-0.5, 0.5);
   std::vector<std::shared_ptr<ModulatorSource>> sources;
   std::vector<pg::CpmSettings> settings;
   for (unsigned c = 0; c < kBerChannels; ++c) {
+    pg::Xoshiro256 draw(stimulus_seed(stream_base + c));
     pg::CpmSettings s = quaternary(mode);
-    s.timing_offset = 0.4 * unit(bench.random());
-    s.phase_offset = 0.6 * unit(bench.random());
+    s.timing_offset = 0.4 * (draw.uniform() - 0.5);
+    s.phase_offset = 0.6 * (draw.uniform() - 0.5);
     s.noise = true;
     s.es_n0_db = kPoints[c * 2 / kBerChannels];
-    s.seed = seed_base + c;
+    s.seed = draw.next();
     settings.push_back(s);
     sources.push_back(std::make_shared<ModulatorSource>(s));
     start_channel(bench, c, receiver.config, sources.back());
@@ -266,7 +269,7 @@ void test_ber(Bench &bench, const Mode &mode, uint64_t seed_base) {
   check_all(bench, 300000);
 
   Tally rtl_total[2], float_total[2];
-  unsigned rtl_hangs[2] = {0, 0}, float_hangs[2] = {0, 0}, compared[2] = {0, 0};
+  unsigned rtl_hangs[2] = {0, 0}, float_hangs[2] = {0, 0};
   for (unsigned c = 0; c < kBerChannels; ++c) {
     pg::FloatModel reference(files.float_profile, receiver.reference);
     for (const pg::Cplx &sample : bench.channel(c).log) reference.push(double(sample.i), double(sample.q));
@@ -282,31 +285,43 @@ void test_ber(Bench &bench, const Mode &mode, uint64_t seed_base) {
     const Tally rtl = bit_errors(received, sent, kSettle, end, span);
     const Tally dp = bit_errors(float_decisions, sent, kSettle, end, span);
     const unsigned point = c * 2 / kBerChannels;
-    const bool rtl_hang = rtl.errors > kHangBer * double(rtl.bits);
-    const bool float_hang = dp.errors > kHangBer * double(dp.bits);
-    rtl_hangs[point] += rtl_hang;
-    float_hangs[point] += float_hang;
-    if (!rtl_hang && !float_hang) {
-      ++compared[point];
-      rtl_total[point].errors += rtl.errors;
-      rtl_total[point].bits += rtl.bits;
-      float_total[point].errors += dp.errors;
-      float_total[point].bits += dp.bits;
-    }
+    const unsigned rtl_state = (seen.status >> 4) & 3;
+
+    std::string rtl_hang, float_hang;
+    if (seen.locks == 0)
+      rtl_hang = "never in tracking";
+    else if (rtl_state != 2)
+      rtl_hang = "not in tracking at the end";
+    else if (rtl.errors > kHangBer * double(rtl.bits))
+      rtl_hang = "stuck";
+    if (reference.lock_events() == 0)
+      float_hang = "never in tracking";
+    else if (reference.lock_state() != 2)
+      float_hang = "not in tracking at the end";
+    else if (dp.errors > kHangBer * double(dp.bits))
+      float_hang = "stuck";
+    rtl_hangs[point] += !rtl_hang.empty();
+    float_hangs[point] += !float_hang.empty();
+    rtl_total[point].errors += rtl.errors;
+    rtl_total[point].bits += rtl.bits;
+    float_total[point].errors += dp.errors;
+    float_total[point].bits += dp.bits;
 
     std::snprintf(text, sizeof text,
-                  "channel %2u seed %" PRIu64 " Es/N0 %.1f dB, timing %+.3f symbol, phase %+.3f rad: %zu decisions "
+                  "channel %2u stream %" PRIu64 " Es/N0 %.1f dB, timing %+.3f symbol, phase %+.3f rad: %zu decisions "
                   "against the bit-true model, RTL %" PRIu64 " and double %" PRIu64 " errors in %" PRIu64
-                  " bits (lag %d, %d); lock state %u, lock events %u and %" PRIu64 ", losses %u and %" PRIu64
+                  " bits (lag %d, %d); lock state %u and %d, lock events %u and %" PRIu64 ", losses %u and %" PRIu64
                   ", false locks %u and %" PRIu64 ", slips %u and %" PRIu64,
-                  c, settings[c].seed, settings[c].es_n0_db, settings[c].timing_offset, settings[c].phase_offset,
-                  received.size(), rtl.errors, dp.errors, rtl.bits, rtl.lag, dp.lag, (seen.status >> 4) & 3,
+                  c, stream_base + c, settings[c].es_n0_db, settings[c].timing_offset, settings[c].phase_offset,
+                  received.size(), rtl.errors, dp.errors, rtl.bits, rtl.lag, dp.lag, rtl_state, reference.lock_state(),
                   seen.locks, reference.lock_events(), seen.losses, reference.loss_events(), seen.false_locks,
                   reference.false_locks(), seen.slips, reference.slips());
     bench.note(text);
     if (rtl.bits != dp.bits || rtl.bits < 2 * (kBerSymbols / 2))
       bench.error("channel " + std::to_string(c) + " compared too few or unequal bits");
-    if (((seen.status >> 4) & 3) != 2) bench.error("channel " + std::to_string(c) + " is not in tracking at the end");
+    if (!rtl_hang.empty()) bench.error("channel " + std::to_string(c) + " hangs in the RTL: " + rtl_hang);
+    if (!float_hang.empty())
+      bench.error("channel " + std::to_string(c) + " hangs in the double-precision model: " + float_hang);
   }
 
   for (unsigned point = 0; point < 2; ++point) {
@@ -315,12 +330,11 @@ void test_ber(Bench &bench, const Mode &mode, uint64_t seed_base) {
     const double allowed = kGapRatio * double(dp.errors) + double(kGapErrors);
     std::snprintf(text, sizeof text,
                   "%s Es/N0 %.1f dB: BER RTL %.3e (%" PRIu64 " of %" PRIu64 "), double %.3e (%" PRIu64
-                  "), RTL errors allowed %.0f, %u of %u channels compared, hang-ups RTL %u and double %u",
+                  "), RTL errors allowed %.0f, all %u channels counted, hang-ups RTL %u and double %u",
                   mode.name.c_str(), kPoints[point], double(rtl.errors) / double(std::max<uint64_t>(rtl.bits, 1)),
                   rtl.errors, rtl.bits, double(dp.errors) / double(std::max<uint64_t>(dp.bits, 1)), dp.errors,
-                  allowed, compared[point], kBerChannels / 2, rtl_hangs[point], float_hangs[point]);
+                  allowed, kBerChannels / 2, rtl_hangs[point], float_hangs[point]);
     bench.note(text);
-    if (2 * compared[point] < kBerChannels / 2) bench.error("fewer than half of the channels can be compared");
     if (double(rtl.errors) > allowed) bench.error("RTL BER exceeds the double-precision model by more than allowed");
   }
 }
@@ -447,9 +461,127 @@ void test_false_lock(Bench &bench, unsigned part) {
   bench.note(text);
 }
 
+// Acquisition from a quarter of the symbol rate, twelve seeded runs a simulation. The seed of a run
+// sets the sign of the offset, the timing offset and the carrier phase, and neither the test seed nor
+// the simulation that holds the run changes them.
+const uint64_t kQuarterFirstSeed = 4001;
+const unsigned kQuarterRuns = 40;
+const unsigned kQuarterChannels = 12;
+const double kQuarterEsN0 = 12.0;
+const uint64_t kQuarterSymbols = 6000;
+const int64_t kQuarterLockJob = 4000;
+
+std::shared_ptr<CarrierSource> quarter_source(const Mode &mode, uint64_t seed) {
+  pg::Xoshiro256 draw(seed);
+  pg::CpmSettings s = quaternary(mode);
+  s.freq_offset = (draw.next() >> 63) ? -0.25 : 0.25;
+  s.timing_offset = draw.uniform() - 0.5;
+  s.phase_offset = 2.0 * kPi * draw.uniform();
+  s.noise = true;
+  s.es_n0_db = kQuarterEsN0;
+  s.seed = seed;
+  return std::make_shared<CarrierSource>(s);
+}
+
+// nearest-rank percentile of sorted values
+int64_t percentile(const std::vector<int64_t> &sorted, unsigned percent) {
+  const size_t rank = (sorted.size() * percent + 99) / 100;
+  return sorted[std::max<size_t>(rank, 1) - 1];
+}
+
+void test_acquire_quarter(Bench &bench, const Mode &mode, unsigned part) {
+  const pg::Profile profile = read_profile_file(cases_dir + "/profile_" + mode.name + ".txt");
+  const LoopSettings loop = read_loop_file(cases_dir + "/loop_" + mode.name + ".txt");
+  bench.load_profile(mode.slot, profile);
+  const pg::Config config = gmsk_config(loop, mode.slot, 10000, 0x4000);
+  const std::string build = coherent_build ? "coherent" : "noncoherent";
+  const uint64_t first_seed = kQuarterFirstSeed + part * kQuarterChannels;
+  const unsigned runs = unsigned(std::min<uint64_t>(kQuarterChannels, kQuarterFirstSeed + kQuarterRuns - first_seed));
+  char text[400];
+  std::snprintf(text, sizeof text,
+                "%s %s, Es/N0 %.0f dB, offset a quarter of the symbol rate, %" PRIu64 " symbols a run, seeds %" PRIu64
+                " to %" PRIu64 ", CTRL 0x%08x, %s",
+                build.c_str(), mode.name.c_str(), kQuarterEsN0, kQuarterSymbols, first_seed, first_seed + runs - 1,
+                config.reg[pg::REG_CTRL], monitor_text(config).c_str());
+  bench.note(text);
+
+  std::vector<std::shared_ptr<CarrierSource>> sources;
+  std::vector<EventWatch::Limit> limits;
+  EventWatch watch(bench, kEventLock | kEventLoss);
+  for (unsigned c = 0; c < runs; ++c) {
+    sources.push_back(quarter_source(mode, first_seed + c));
+    start_channel(bench, c, config, sources.back());
+    limits.push_back({c, sources.back().get(), 4 * kQuarterSymbols});
+  }
+  watch.run_samples(limits);
+  check_all(bench, 400000);
+
+  unsigned good = 0;
+  std::string misses;
+  std::vector<int64_t> lock_jobs;
+  for (unsigned c = 0; c < runs; ++c) {
+    const uint64_t seed = first_seed + c;
+    const int64_t first_lock = watch.first(c, kEventLock);
+    const int64_t lock = first_lock < 0 ? -1 : first_lock - 1;
+    const Counters seen = counters(bench, c);
+    const unsigned state = (seen.status >> 4) & 3;
+    Tally tally;
+    if (lock >= 0)
+      tally = bit_errors(as_ints(bench.decisions(c)), sources[c]->symbols(), size_t(lock), kQuarterSymbols,
+                         2 + int(seen.slips));
+    const double ber = tally.bits ? double(tally.errors) / double(tally.bits) : 1.0;
+    std::string reason;
+    if (bench.channel(c).wrong_words)
+      reason = "decisions differ from the bit-true model";
+    else if (lock < 0)
+      reason = "no lock";
+    else if (lock > kQuarterLockJob)
+      reason = "first lock after job 4000";
+    else if (state != 2)
+      reason = "not in tracking at the end";
+    else if (ber >= kBerLimit)
+      reason = "BER after lock not below 1e-2";
+    if (lock >= 0) lock_jobs.push_back(lock);
+    if (reason.empty())
+      ++good;
+    else
+      misses += " " + std::to_string(seed) + " (" + reason + ")";
+    std::snprintf(text, sizeof text,
+                  "run %s %s seed %" PRIu64 " channel %2u: %s lock job %s, state %u at the end, BER after lock %.2e "
+                  "(%" PRIu64 " of %" PRIu64 " bits, lag %d), losses %u, false locks %u, slips %u%s%s",
+                  build.c_str(), mode.name.c_str(), seed, c, reason.empty() ? "PASS" : "MISS",
+                  lock < 0 ? "none" : std::to_string(lock).c_str(), state, ber, tally.errors, tally.bits, tally.lag,
+                  seen.losses, seen.false_locks, seen.slips, reason.empty() ? "" : ", ", reason.c_str());
+    std::printf("%s\n", text);
+  }
+
+  std::sort(lock_jobs.begin(), lock_jobs.end());
+  if (lock_jobs.empty())
+    std::snprintf(text, sizeof text, "lock jobs: no run locked");
+  else
+    std::snprintf(text, sizeof text,
+                  "lock jobs of %zu locked runs: min %" PRId64 ", median %" PRId64 ", 90th percentile %" PRId64
+                  ", max %" PRId64,
+                  lock_jobs.size(), lock_jobs.front(), percentile(lock_jobs, 50), percentile(lock_jobs, 90),
+                  lock_jobs.back());
+  bench.note(text);
+  std::snprintf(text, sizeof text, "locked correctly %u of %u (%s %s), misses:%s", good, runs, build.c_str(),
+                mode.name.c_str(), misses.empty() ? " none" : misses.c_str());
+  bench.note(text);
+}
+
 const TestRegistration ber_2rc_test("ber_2rc_h14", 3000000, [](Bench &b) { test_ber(b, kRc2, 72000); });
 const TestRegistration ber_3rc_test("ber_3rc_h12", 3000000, [](Bench &b) { test_ber(b, kRc3, 73000); });
 const TestRegistration false_lock_a_test("false_lock_rtl_a", 3000000, [](Bench &b) { test_false_lock(b, 0); });
 const TestRegistration false_lock_b_test("false_lock_rtl_b", 3000000, [](Bench &b) { test_false_lock(b, 1); });
+
+const TestRegistration quarter_2rc_test("acquire_quarter_2rc", 1000000, [](Bench &b) { test_acquire_quarter(b, kRc2, 0); });
+const TestRegistration quarter_2rc_2_test("acquire_quarter_2rc_2", 1000000, [](Bench &b) { test_acquire_quarter(b, kRc2, 1); });
+const TestRegistration quarter_2rc_3_test("acquire_quarter_2rc_3", 1000000, [](Bench &b) { test_acquire_quarter(b, kRc2, 2); });
+const TestRegistration quarter_2rc_4_test("acquire_quarter_2rc_4", 1000000, [](Bench &b) { test_acquire_quarter(b, kRc2, 3); });
+const TestRegistration quarter_3rc_test("acquire_quarter_3rc", 1000000, [](Bench &b) { test_acquire_quarter(b, kRc3, 0); });
+const TestRegistration quarter_3rc_2_test("acquire_quarter_3rc_2", 1000000, [](Bench &b) { test_acquire_quarter(b, kRc3, 1); });
+const TestRegistration quarter_3rc_3_test("acquire_quarter_3rc_3", 1000000, [](Bench &b) { test_acquire_quarter(b, kRc3, 2); });
+const TestRegistration quarter_3rc_4_test("acquire_quarter_3rc_4", 1000000, [](Bench &b) { test_acquire_quarter(b, kRc3, 3); });
 
 }  // namespace

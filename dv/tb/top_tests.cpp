@@ -42,6 +42,31 @@ std::string sps_key(uint32_t sps) {
   return "sps8";
 }
 
+// the noncoherent build takes the _nc variant of a key where the loop file has one
+std::string build_key(const LoopSettings &loop, const std::string &key) {
+  if (!coherent_build && loop.has(key + "_nc")) return key + "_nc";
+  return key;
+}
+
+// A loop file written before the signed band gives the magnitude T, which is the band (T, -T), and
+// 0xFFFFFFFF, which is no false lock. It has no re-seed run, which is then one window, and no schedule.
+void apply_false_lock(const LoopSettings &loop, pg::Config &config) {
+  if (loop.has(build_key(loop, "threshold_false_high"))) {
+    config.reg[pg::REG_FALSE_HIGH] = loop.number(build_key(loop, "threshold_false_high"));
+    config.reg[pg::REG_FALSE_LOW] = loop.number(build_key(loop, "threshold_false_low"));
+  } else {
+    const uint32_t threshold = loop.number(build_key(loop, "threshold_false"));
+    const bool never = threshold == 0xFFFFFFFFu;
+    config.reg[pg::REG_FALSE_HIGH] = never ? 0x7FFFFFFFu : threshold;
+    config.reg[pg::REG_FALSE_LOW] = never ? 0x80000000u : uint32_t(-int64_t(threshold));
+  }
+  const std::string windows = build_key(loop, "reseed_windows");
+  const uint32_t run = loop.has(windows) ? loop.number(windows) : 1;
+  config.reg[pg::REG_LOCK_WINDOW] = (config.reg[pg::REG_LOCK_WINDOW] & 0xFFFFu) | (run << 16);
+  const std::string schedule = build_key(loop, "freq_schedule");
+  config.reg[pg::REG_FREQ_SCHEDULE] = loop.has(schedule) ? loop.number(schedule) : 0;
+}
+
 pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps) {
   // the noncoherent build has its own tuned keys where the loop file gives them
   auto pick = [&loop](const std::string &key, const std::string &noncoherent_key) {
@@ -68,7 +93,7 @@ pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symr
   config.reg[pg::REG_FREQ_THRESHOLD] = pick("threshold_freq", "threshold_freq_nc");
   config.reg[pg::REG_TIMING_THRESHOLD] = pick("threshold_timing", "threshold_timing_nc");
   config.reg[pg::REG_PHASE_THRESHOLD] = pick("threshold_phase", "threshold_phase_nc");
-  config.reg[pg::REG_FALSE_THRESHOLD] = pick("threshold_false", "threshold_false_nc");
+  apply_false_lock(loop, config);
   if (!coherent_build && loop.has("reseed_jump_nc_" + s))
     config.reg[pg::REG_RESEED_JUMP] = loop.number("reseed_jump_nc_" + s);
   else if (loop.has("reseed_jump"))
@@ -78,18 +103,25 @@ pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symr
 
 uint64_t input_rate(const pg::Config &config) { return config.input_rate(); }
 
-std::shared_ptr<ModulatorSource> modulator(Bench &bench, uint32_t sps, double es_n0_db, uint64_t seed) {
-  std::uniform_real_distribution<double> unit(0.0, 1.0);
+uint64_t stimulus_seed(uint64_t stream) {
+  uint64_t x = test_seed * 0x9E3779B97F4A7C15ull + stream;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+  return x ^ (x >> 31);
+}
+
+std::shared_ptr<ModulatorSource> modulator(uint32_t sps, double es_n0_db, uint64_t stream) {
+  pg::Xoshiro256 draw(stimulus_seed(stream));
   pg::CpmSettings settings;
   settings.sps = uint16_t(sps);
-  settings.timing_offset = unit(bench.random());
-  settings.phase_offset = 6.283185307 * unit(bench.random());
-  settings.freq_offset = 0.006 * (unit(bench.random()) - 0.5);
+  settings.timing_offset = draw.uniform();
+  settings.phase_offset = 6.283185307 * draw.uniform();
+  settings.freq_offset = 0.006 * (draw.uniform() - 0.5);
   settings.noise = es_n0_db < 90.0;
   settings.es_n0_db = es_n0_db;
-  settings.seed = seed;
+  settings.seed = draw.next();
   if (std::getenv("TB_VERBOSE"))
-    std::printf("  modulator %" PRIu64 ": timing %.3f, phase %.3f, frequency %.5f cycles per symbol\n", seed,
+    std::printf("  modulator %" PRIu64 ": timing %.3f, phase %.3f, frequency %.5f cycles per symbol\n", stream,
                 settings.timing_offset, settings.phase_offset, settings.freq_offset);
   return std::make_shared<ModulatorSource>(settings);
 }

@@ -29,9 +29,14 @@ struct Gmsk {
 
 Gmsk load_gmsk();
 std::string sps_key(uint32_t sps);
+std::string build_key(const LoopSettings &loop, const std::string &key);
+void apply_false_lock(const LoopSettings &loop, pg::Config &config);
 pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps);
 uint64_t input_rate(const pg::Config &config);
-std::shared_ptr<ModulatorSource> modulator(Bench &bench, uint32_t sps, double es_n0_db, uint64_t seed);
+// The offsets, symbols and noise of a channel are drawn from a generator seeded with the test seed
+// and a stream number that the test gives each channel and context. Bench timing does not move them.
+uint64_t stimulus_seed(uint64_t stream);
+std::shared_ptr<ModulatorSource> modulator(uint32_t sps, double es_n0_db, uint64_t stream);
 void start_channel(Bench &bench, unsigned channel, const pg::Config &config, std::shared_ptr<SampleSource> source);
 void check_all(Bench &bench, uint64_t drain_cycles);
 unsigned count_errors(const std::vector<uint8_t> &received, const std::vector<int> &sent, size_t skip, int *lag_out,
