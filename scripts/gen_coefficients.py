@@ -35,6 +35,12 @@ LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3
 # freq_level and phase_level are the least mean c_ref and c_phase per symbol,
 # None waives the condition. timing_limit is the largest mean timing error in
 # symbols, false_level the least mean |e_mon| per symbol of a false lock.
+# false_band, where given, replaces it with the mean e_mon per symbol at or
+# above which and at or below which a window shows false lock, None for no
+# limit on that side.
+# reseed_windows, where given, is the run of false-lock windows that re-seeds
+# from tracking, otherwise 1. schedule, where given, is the frequency gain
+# schedule (steps, step_shift, length_shift, step_length), otherwise none.
 # phase2, where given, replaces phase for the second-order gains. jump, where
 # given, is the re-seed jump in symbols, otherwise it is one input sample.
 # The phase loop oscillates above about 5e-2 because of its delay of about
@@ -81,7 +87,22 @@ COHERENCE_WEIGHT = {"gmsk": 8, "2rc_h14": 16, "3rc_h12": 8}
 
 RESEED_JUMP = 0x10000
 WAIVED = 0x80000000
-NEVER = 0xFFFFFFFF
+NEVER_HIGH = 0x7FFFFFFF
+NEVER_LOW = -0x80000000
+
+
+def register_text(value):
+    return "%d" % value if value >= 0 else "0x%08x" % (value & 0xFFFFFFFF)
+
+
+def freq_schedule(schedule):
+    """FREQ_SCHEDULE word from (steps, step_shift, length_shift, step_length)."""
+    if schedule is None:
+        return 0
+    steps, step_shift, length_shift, step_length = schedule
+    if not (0 <= steps <= 7 and 0 <= step_shift <= 3 and 0 <= length_shift <= 3 and 0 <= step_length <= 0xFFFF):
+        raise RuntimeError("frequency schedule %s out of range" % (schedule,))
+    return steps | step_shift << 4 | length_shift << 8 | step_length << 16
 
 
 # frequency pulse and phase response
@@ -688,7 +709,10 @@ def build_mode(name, outdir, log):
                  "acquisition and tracking gains at bandwidths bt_*_acq and bt_*_trk "
                  "(phase2/phint2 second order, zeta 0.707); threshold_* register values for a "
                  "window of lock_window symbols, threshold_freq and threshold_phase signed "
-                 "with 0x80000000 waiving the condition; reseed_jump in input samples (16 fraction "
+                 "with 0x80000000 waiving the condition, threshold_false_high and threshold_false_low "
+                 "the signed false-lock band (0x7fffffff and 0x80000000 for none); reseed_windows the "
+                 "false-lock windows in a row that re-seed from tracking (LOCK_WINDOW bits 17:16); "
+                 "freq_schedule the FREQ_SCHEDULE register value; reseed_jump in input samples (16 fraction "
                  "bits); *_nc keys for the noncoherent build, whose "
                  "frequency loop runs on vq in states 1 and 2 at the tracking gain, which gives it "
                  "bandwidth bt_freq_nc_vq" % AMPLITUDE)
@@ -773,8 +797,7 @@ def build_mode(name, outdir, log):
     def level(value, window):
         if value is None:
             return "0x%08x" % WAIVED
-        register = round(value * window)
-        return "%d" % register if register >= 0 else "0x%08x" % (register & 0xFFFFFFFF)
+        return register_text(round(value * window))
 
     for suffix, tuning, kp_timing in (("", coherent, ted_q), ("_nc", noncoherent, nc_q)):
         window = tuning["window"]
@@ -782,8 +805,13 @@ def build_mode(name, outdir, log):
         lines.append("threshold_freq%s %s" % (suffix, level(tuning["freq_level"], window)))
         lines.append("threshold_timing%s %d" % (suffix, round(kp_timing * 4.0 * tuning["timing_limit"] * window)))
         lines.append("threshold_phase%s %s" % (suffix, level(tuning.get("phase_level"), window)))
-        lines.append("threshold_false%s %d" % (
-            suffix, NEVER if false_level is None else round(false_level * window)))
+        high_level, low_level = tuning.get("false_band", (false_level, None if false_level is None else -false_level))
+        high = NEVER_HIGH if high_level is None else round(high_level * window)
+        low = NEVER_LOW if low_level is None else round(low_level * window)
+        lines.append("threshold_false_high%s %s" % (suffix, register_text(high)))
+        lines.append("threshold_false_low%s %s" % (suffix, register_text(low)))
+        lines.append("reseed_windows%s %d" % (suffix, tuning.get("reseed_windows", 1)))
+        lines.append("freq_schedule%s 0x%08x" % (suffix, freq_schedule(tuning.get("schedule"))))
 
     write_profile(os.path.join(outdir, "profile_%s.txt" % name), words, name)
     with open(os.path.join(outdir, "loop_%s.txt" % name), "w") as f:

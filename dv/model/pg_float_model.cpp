@@ -177,14 +177,36 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
     c.phint_gain[g] = integral ? loop.number("gamma_phint2_" + stage) / word : 0.0;
   }
 
-  // register values, the frequency and phase thresholds read as signed
+  // register values, the frequency, phase and false-lock thresholds read as signed
   const std::string build = coherent ? "" : "_nc";
   auto as_signed = [](double value) { return value >= 2147483648.0 ? value - 4294967296.0 : value; };
   c.lock_window = static_cast<int>(loop.number("lock_window" + build));
   c.freq_threshold = as_signed(loop.number("threshold_freq" + build));
   c.timing_threshold = loop.number("threshold_timing" + build);
   c.phase_threshold = as_signed(loop.number("threshold_phase" + build));
-  c.false_threshold = loop.number("threshold_false" + build);
+
+  // files written before the signed band carry the magnitude threshold only
+  if (loop.has("threshold_false_high" + build)) {
+    c.false_high = as_signed(loop.number("threshold_false_high" + build));
+    c.false_low = as_signed(loop.number("threshold_false_low" + build));
+  } else {
+    double magnitude = loop.number("threshold_false" + build);
+    c.false_high = magnitude >= 2147483647.0 ? 2147483647.0 : magnitude;
+    c.false_low = magnitude >= 2147483647.0 ? -2147483648.0 : -magnitude;
+  }
+  const std::string reseed = "reseed_windows" + build;
+  c.reseed_windows = loop.has(reseed) ? static_cast<int>(loop.number(reseed)) : 1;
+  if (c.reseed_windows < 0 || c.reseed_windows > 3) throw std::runtime_error("reseed_windows out of range");
+
+  const std::string schedule_key = "freq_schedule" + build;
+  auto schedule = static_cast<uint32_t>(loop.has(schedule_key) ? loop.number(schedule_key) : 0.0);
+  c.freq_steps = static_cast<int>(schedule & 7);
+  c.freq_step_shift = static_cast<int>(schedule >> 4 & 3);
+  c.freq_length_shift = static_cast<int>(schedule >> 8 & 3);
+  c.freq_step_length = static_cast<int>(schedule >> 16);
+  auto acq_register = static_cast<uint32_t>(loop.number((coherent ? "gain_freq_acq" : "gain_freq_nc_acq") + suffix));
+  c.freq_acq_shift = static_cast<int>(acq_register >> 16 & 31);
+
   const std::string jump = "reseed_jump_nc" + suffix;
   c.reseed_jump = loop.number(!coherent && loop.has(jump) ? jump : "reseed_jump") / 65536.0;
   return c;
@@ -379,6 +401,7 @@ void FloatModel::run_job(double position, int64_t highest) {
 
   // lock monitor
   const int state = lock_;
+  const int step = schedule_step_;
   bool reseed = false;
   if (holdoff_ > 0) {
     --holdoff_;
@@ -387,13 +410,27 @@ void FloatModel::run_job(double position, int64_t highest) {
     sum_timing_ += e_ted;
     sum_phase_ += c_phase;
     sum_monitor_ += e_mon;
+
+    // frequency schedule
+    if (lock_ == 0 && schedule_step_ < config_.freq_steps) {
+      uint64_t length = static_cast<uint64_t>(config_.freq_step_length)
+                        << (schedule_step_ * config_.freq_length_shift);
+      if (++schedule_count_ >= length) {
+        ++schedule_step_;
+        schedule_count_ = 0;
+      }
+    }
+
     if (++count_ >= config_.lock_window) {
       bool frequency_good = sum_reference_ >= config_.freq_threshold;
       bool phase_good = !config_.coherent || sum_phase_ >= config_.phase_threshold;
       bool timing_good = std::fabs(sum_timing_) < config_.timing_threshold;
-      bool false_lock = std::fabs(sum_monitor_) >= config_.false_threshold && timing_good;
+      bool false_lock =
+          (sum_monitor_ >= config_.false_high || sum_monitor_ <= config_.false_low) && timing_good;
+      const int needed = std::max(config_.reseed_windows, 1);
+      int run = 0;
       if (lock_ == 0) {
-        lock_ = 3;
+        if (schedule_step_ >= config_.freq_steps) lock_ = 3;
       } else if (lock_ == 3) {
         if (false_lock)
           reseed = true;
@@ -411,7 +448,7 @@ void FloatModel::run_job(double position, int64_t highest) {
           lock_ = 3;
         }
       } else {
-        if (false_lock) {
+        if (false_lock && false_run_ + 1 >= needed) {
           reseed = true;
           ++loss_events_;
           lock_ = 1;
@@ -421,7 +458,14 @@ void FloatModel::run_job(double position, int64_t highest) {
         } else if (!timing_good || !phase_good) {
           ++loss_events_;
           lock_ = 1;
+        } else if (false_lock) {
+          run = false_run_ + 1;
         }
+      }
+      false_run_ = run;
+      if (lock_ == 0 && state != 0) {
+        schedule_step_ = 0;
+        schedule_count_ = 0;
       }
       if (reseed) {
         ++false_locks_;
@@ -438,11 +482,18 @@ void FloatModel::run_job(double position, int64_t highest) {
   LoopOut out{0.0, previous.nu, previous.theta};
   if (errors_valid) {
     int g = state == 2 ? 1 : 0;
-    int f = state == 0 ? 0 : 1;
     out.delta = std::clamp(config_.timing_gain[g] * e_ted, -1.0, 1.0);
+
+    // state 0 steps the acquisition gain down by the schedule, the register shift saturating at 31
+    double freq_gain = config_.freq_gain[1];
+    if (state == 0) {
+      int shift = std::min(31, config_.freq_acq_shift + step * config_.freq_step_shift) - config_.freq_acq_shift;
+      freq_gain = std::ldexp(config_.freq_gain[0], -shift);
+    }
+
     // in states 1 and 2 the coherent build holds the word and the noncoherent build steers on vq
     if (state == 0 || state == 3)
-      out.nu = wrap_cycles(previous.nu + config_.freq_gain[f] * e_fdd + 0.5) - 0.5;
+      out.nu = wrap_cycles(previous.nu + freq_gain * e_fdd + 0.5) - 0.5;
     else if (!config_.coherent)
       out.nu = wrap_cycles(previous.nu + config_.freq_gain[1] * v_q + 0.5) - 0.5;
     // second order during acquisition, in tracking a first-order loop keeps adding its integrator
@@ -458,7 +509,7 @@ void FloatModel::run_job(double position, int64_t highest) {
 
   double theta = out.theta > 0.5 ? out.theta - 1.0 : out.theta;
   traces_.push_back({n, tau_, out.nu * config_.sps, 2.0 * kPi * theta, integrator_, lock_,
-                     errors_valid, e_ted, e_ped, e_fdd, e_mon, v_q, c_ref, c_phase});
+                     errors_valid, e_ted, e_ped, e_fdd, e_mon, v_q, c_ref, c_phase, schedule_step_});
   ++job_;
 }
 

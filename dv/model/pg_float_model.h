@@ -64,8 +64,17 @@ struct FloatConfig {
   double freq_threshold = 0.0;
   double timing_threshold = 0.0;
   double phase_threshold = 0.0;
-  double false_threshold = 4294967295.0;
+  double false_high = 2147483647.0;
+  double false_low = -2147483648.0;
+  int reseed_windows = 1;
   double reseed_jump = 0.0;  // input samples
+
+  // frequency gain schedule of state 0, FREQ_SCHEDULE fields
+  int freq_steps = 0;
+  int freq_step_shift = 0;
+  int freq_length_shift = 0;
+  int freq_step_length = 0;
+  int freq_acq_shift = 0;  // shift of the acquisition gain register
 };
 
 // acquisition and tracking gains and the lock thresholds of a loop file
@@ -91,6 +100,7 @@ struct FloatTrace {
   double quadrature;  // vq
   double reference;   // c_ref
   double coherence;   // c_phase
+  int step;           // frequency schedule step after the job
 };
 
 struct FloatWindow {
@@ -117,6 +127,7 @@ class FloatModel {
   uint64_t lock_events() const { return lock_events_; }
   uint64_t loss_events() const { return loss_events_; }
   uint64_t false_locks() const { return false_locks_; }
+  int schedule_step() const { return schedule_step_; }
 
  private:
   struct LoopOut {
@@ -166,6 +177,9 @@ class FloatModel {
   int lock_ = 0;
   int holdoff_ = 9;
   int count_ = 0;
+  int schedule_step_ = 0;
+  uint64_t schedule_count_ = 0;
+  int false_run_ = 0;
   double sum_reference_ = 0.0;
   double sum_timing_ = 0.0;
   double sum_phase_ = 0.0;

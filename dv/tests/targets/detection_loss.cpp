@@ -67,7 +67,8 @@ Config bit_true_config(const LoopSettings &loop) {
   config.reg[REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
   config.reg[REG_TIMING_THRESHOLD] = word(loop, "threshold_timing");
   config.reg[REG_PHASE_THRESHOLD] = word(loop, "threshold_phase");
-  config.reg[REG_FALSE_THRESHOLD] = 0xFFFFFFFFu;
+  config.reg[REG_FALSE_HIGH] = 0x7FFFFFFFu;
+  config.reg[REG_FALSE_LOW] = 0x80000000u;
   return config;
 }
 
@@ -80,7 +81,8 @@ FloatConfig reference_config(const LoopSettings &loop) {
   config.freq_gain = {0.0, 0.0};
   config.phint_gain = {0.0, 0.0};
   config.freq_threshold = 2147483647.0;
-  config.false_threshold = 4294967295.0;
+  config.false_high = 2147483647.0;
+  config.false_low = -2147483648.0;
   return config;
 }
 
