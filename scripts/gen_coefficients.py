@@ -54,8 +54,8 @@ TUNING = {
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 5e-4), window=256,
                          freq_level=50, timing_limit=0.1, false_level=None)),
     "2rc_h14": dict(
-        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=512,
-                      freq_level=150, phase_level=1200, timing_limit=0.1, false_level=None),
+        coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=256,
+                      freq_level=75, phase_level=1200, timing_limit=0.1, false_level=None, schedule=(1, 3, 0, 300)),
         # The noncoherent TED has a second stable zero near -0.37 symbol. With pulses 0 to 2
         # in the TED that zero sits where the monitor on pulse 0 is not zero, so the monitor
         # sees it, and a half-symbol jump lands in the pull-in range of the true zero.
@@ -64,7 +64,7 @@ TUNING = {
         # symbol at 5e-3, far beyond the 0.01 that vq can pull in from, so both frequency
         # bandwidths are lower and the window is longer than for GMSK.
         noncoherent=dict(timing=(1e-2, 1e-3), freq=(1e-3, 2e-4), window=1792,
-                         freq_level=100, timing_limit=0.0043, false_level=26, jump=0.5)),
+                         freq_level=100, timing_limit=0.0043, false_band=(40, -28), reseed_windows=3, jump=0.5)),
     # The false-lock monitor of 3RC needs pulse 1 and a long window. The 3RC FDD
     # jitters by 0.09 cycles per symbol at 5e-3 from its own pattern noise, far
     # beyond the pull-in of the phase loop, so it runs at 2e-5 in every state and
@@ -76,7 +76,7 @@ TUNING = {
                       window=4096,
                       freq_level=8, phase_level=9500, timing_limit=0.1, false_level=80),
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(2e-5, 2e-5), window=4096,
-                         freq_level=2, timing_limit=0.1, false_level=60)),
+                         freq_level=2, timing_limit=0.1, false_band=(45, -60), reseed_windows=3)),
 }
 
 # Weight of the quadrature parts of c_ref and c_phase, 3 fraction bits. For
@@ -801,7 +801,7 @@ def build_mode(name, outdir, log):
 
     for suffix, tuning, kp_timing in (("", coherent, ted_q), ("_nc", noncoherent, nc_q)):
         window = tuning["window"]
-        false_level = tuning["false_level"]
+        false_level = tuning.get("false_level")
         lines.append("threshold_freq%s %s" % (suffix, level(tuning["freq_level"], window)))
         lines.append("threshold_timing%s %d" % (suffix, round(kp_timing * 4.0 * tuning["timing_limit"] * window)))
         lines.append("threshold_phase%s %s" % (suffix, level(tuning.get("phase_level"), window)))

@@ -218,6 +218,14 @@ FloatModel::FloatModel(const FloatProfile& profile, const FloatConfig& config)
       order_(1 << profile.bits_per_symbol),
       step_(config.sps / 4.0) {}
 
+uint64_t FloatModel::step_length(int k) const {
+  return static_cast<uint64_t>(std::max(config_.freq_step_length, 1)) << (k * config_.freq_length_shift);
+}
+
+bool FloatModel::schedule_complete() const {
+  return schedule_step_ >= config_.freq_steps && schedule_count_ >= step_length(schedule_step_);
+}
+
 void FloatModel::push(double i, double q) {
   input_.emplace_back(i, q);
   run_jobs();
@@ -412,10 +420,9 @@ void FloatModel::run_job(double position, int64_t highest) {
     sum_monitor_ += e_mon;
 
     // frequency schedule
-    if (lock_ == 0 && schedule_step_ < config_.freq_steps) {
-      uint64_t length = static_cast<uint64_t>(config_.freq_step_length)
-                        << (schedule_step_ * config_.freq_length_shift);
-      if (++schedule_count_ >= length) {
+    if (lock_ == 0 && !schedule_complete()) {
+      ++schedule_count_;
+      if (schedule_count_ >= step_length(schedule_step_) && schedule_step_ < config_.freq_steps) {
         ++schedule_step_;
         schedule_count_ = 0;
       }
@@ -430,7 +437,7 @@ void FloatModel::run_job(double position, int64_t highest) {
       const int needed = std::max(config_.reseed_windows, 1);
       int run = 0;
       if (lock_ == 0) {
-        if (schedule_step_ >= config_.freq_steps) lock_ = 3;
+        if (schedule_complete()) lock_ = 3;
       } else if (lock_ == 3) {
         if (false_lock)
           reseed = true;
@@ -458,8 +465,8 @@ void FloatModel::run_job(double position, int64_t highest) {
         } else if (!timing_good || !phase_good) {
           ++loss_events_;
           lock_ = 1;
-        } else if (false_lock) {
-          run = false_run_ + 1;
+        } else {
+          run = false_lock ? false_run_ + 1 : std::max(false_run_ - 1, 0);
         }
       }
       false_run_ = run;

@@ -143,6 +143,8 @@ class FloatModel {
     Complex mid{};
   };
 
+  uint64_t step_length(int k) const;
+  bool schedule_complete() const;
   void run_jobs();
   void run_job(double position, int64_t highest);
   Complex derotated(int64_t k) const;
