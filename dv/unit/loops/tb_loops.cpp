@@ -1,8 +1,8 @@
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
@@ -23,7 +23,6 @@ namespace {
 constexpr bool kCoherent = COHERENT_BUILD != 0;
 constexpr int kChannels = 16;
 constexpr int kPulses = 4;
-constexpr int kCfgBits = 438;
 constexpr int kErrorsBits = 7 * 24;
 int print_limit = 20;
 
@@ -72,11 +71,18 @@ struct Cfg {
   unsigned bm_shift = 0, symrate = 1000, sps = 0x4000;
   uint32_t freq_init = 0;
   Gain timing[2], freq[2], phase[2], phase_int[2];  // [0] acquisition, [1] tracking
-  unsigned window = 64;
-  uint32_t freq_th = 0, timing_th = 0, phase_th = 0, false_th = 0xffffffffu;
+  unsigned window = 64, reseed_windows = 0;
+  uint32_t freq_th = 0, timing_th = 0, phase_th = 0;
+  uint32_t false_high = 0x7fffffffu, false_low = 0x80000000u;
   unsigned jump = 0;
+  unsigned steps = 0, step_shift = 0, length_shift = 0, step_length = 0;
   bool probe_enable = false;
   unsigned probe_select = 0, probe_length = 0;
+
+  void band(uint32_t magnitude) {
+    false_high = magnitude;
+    false_low = uint32_t(-int64_t(magnitude));
+  }
 
   uint64_t key() const {
     return (uint64_t(enable) << 63) ^ (uint64_t(profile) << 56) ^ (uint64_t(detect_mask) << 52) ^
@@ -119,45 +125,6 @@ uint64_t get_bits(const uint32_t *w, int lsb, int width) {
   return v;
 }
 
-void pack_cfg(uint32_t *w, const Cfg &c) {
-  int pos = kCfgBits;
-  auto field = [&](uint64_t v, int width) {
-    pos -= width;
-    put_bits(w, pos, width, v);
-  };
-  field(c.enable, 1);
-  field(c.profile, 2);
-  field(c.detect_mask, 4);
-  field(c.ted_mask, 4);
-  field(c.ped_mask, 4);
-  field(c.fdd_pulse, 2);
-  field(c.monitor_pulse, 2);
-  field(c.second_order, 1);
-  field(c.bm_shift, 4);
-  field(c.symrate, 16);
-  field(c.sps, 16);
-  field(c.freq_init, 32);
-  for (const Gain *pair : {c.timing, c.freq, c.phase, c.phase_int}) {
-    for (int k = 0; k < 2; k++) {
-      field(pair[k].shift, 5);
-      field(pair[k].mant, 16);
-    }
-  }
-  field(c.window, 16);
-  field(c.freq_th, 32);
-  field(c.timing_th, 32);
-  field(c.phase_th, 32);
-  field(c.false_th, 32);
-  field(c.jump, 19);
-  field(c.probe_enable, 1);
-  field(c.probe_select, 2);
-  field(c.probe_length, 16);
-  if (pos != 0) {
-    std::fprintf(stderr, "configuration packing is %d bits off\n", pos);
-    std::exit(2);
-  }
-}
-
 void pack_cx(uint32_t *w, int lsb, const Cx &v) {
   put_bits(w, lsb, 18, uint64_t(v.i));
   put_bits(w, lsb + 18, 18, uint64_t(v.q));
@@ -198,6 +165,8 @@ struct JobExpect {
   bool judged = false;
   int lock_state_before = 0;
   int lock_state_after = 0;
+  unsigned step_before = 0, run_before = 0, run_after = 0;
+  int64_t monitor_sum = 0;
   bool probe_running_after = false;
   bool probe_running_before = false;
   unsigned probe_select = 0;
@@ -216,6 +185,8 @@ struct ChannelModel {
   int64_t qi = 0, qq = 0;
   int lock_state = 0, holdoff = 9;
   unsigned count = 0;
+  unsigned step = 0, run = 0;
+  uint64_t step_count = 0;
   int64_t sums[4] = {0, 0, 0, 0};
   uint32_t nu = 0, theta = 0;
   int64_t integ = 0;
@@ -231,6 +202,8 @@ struct ChannelModel {
     cfg = next;
     holdoff = 9;
     count = 0;
+    run = 0;
+    step = std::min(step, next.steps);
     for (auto &s : sums) s = 0;
     if (next.probe_enable || new_context) {
       probe_running = next.probe_enable && next.probe_length != 0;
@@ -243,12 +216,21 @@ struct ChannelModel {
       context++;
       outputs.clear();
       lock_state = 0;
+      step = 0;
+      step_count = 0;
     }
   }
+
+  uint64_t step_jobs(unsigned k) const { return uint64_t(std::max(1u, cfg.step_length)) << (k * cfg.length_shift); }
+
+  bool schedule_complete() const { return step >= cfg.steps && step_count >= step_jobs(step); }
 
   void soft_reset() {
     holdoff = 9;
     count = 0;
+    step = 0;
+    step_count = 0;
+    run = 0;
     for (auto &s : sums) s = 0;
     probe_running = false;
     context++;
@@ -269,6 +251,9 @@ struct ChannelModel {
       lock_state = 0;
       holdoff = 9;
       count = 0;
+      step = 0;
+      step_count = 0;
+      run = 0;
       for (auto &s : sums) s = 0;
       nu = cfg.freq_init;
       theta = 0;
@@ -315,7 +300,10 @@ struct ChannelModel {
 
     // lock monitor
     const int lread = lock_state;
+    const unsigned kread = step;
     x.lock_state_before = lread;
+    x.step_before = kread;
+    x.run_before = run;
     const bool frozen = probe_running;
     x.probe_running_before = frozen;
     x.probe_select = probe_select;
@@ -336,15 +324,29 @@ struct ChannelModel {
       const int64_t e[4] = {x.c_ref, x.ted, x.c_phase, x.mon};
       for (int k = 0; k < 4; k++) sums[k] = sat(sums[k] + e[k], 40);
       count++;
+
+      // schedule step, advanced ahead of the judgement of the same job
+      if (lread == 0 && !schedule_complete()) {
+        step_count++;
+        if (step_count >= step_jobs(step) && step < cfg.steps) {
+          step++;
+          step_count = 0;
+        }
+      }
+
       if (count == cfg.window) {
         x.judged = true;
+        x.monitor_sum = sums[3];
         auto mag = [](int64_t v) { return v < 0 ? -v : v; };
         const bool freq_good = sums[0] >= int64_t(int32_t(cfg.freq_th));
         const bool timing_good = mag(sums[1]) < int64_t(cfg.timing_th);
         const bool phase_good = kCoherent ? sums[2] >= int64_t(int32_t(cfg.phase_th)) : true;
-        const bool false_lock = mag(sums[3]) >= int64_t(cfg.false_th) && timing_good;
+        const bool false_lock =
+            (sums[3] >= int64_t(int32_t(cfg.false_high)) || sums[3] <= int64_t(int32_t(cfg.false_low))) && timing_good;
+        const unsigned windows = cfg.reseed_windows == 0 ? 1 : cfg.reseed_windows;
+        const int judged_state = lock_state;
         if (lock_state == 0) {
-          lock_state = 3;
+          if (schedule_complete()) lock_state = 3;
         } else if (lock_state == 3) {
           if (false_lock) {
             reseed = true;
@@ -363,7 +365,7 @@ struct ChannelModel {
             lock_state = 3;
           }
         } else {
-          if (false_lock) {
+          if (false_lock && run + 1 >= windows) {
             reseed = true;
             x.loss = true;
             lock_state = 1;
@@ -379,6 +381,15 @@ struct ChannelModel {
           x.false_lock = true;
           holdoff = 9;
         }
+        if (judged_state == 2 && lock_state == 2) {
+          run = false_lock ? run + 1 : (run > 0 ? run - 1 : 0);
+        } else {
+          run = 0;
+        }
+        if (lock_state == 0 && judged_state != 0) {
+          step = 0;
+          step_count = 0;
+        }
         for (auto &s : sums) s = 0;
         count = 0;
       }
@@ -393,12 +404,14 @@ struct ChannelModel {
       if (raw != sat(raw, 32)) x.gain_saturated = true;
       return gain(e, gn);
     };
+    Gain freq_gain = cfg.freq[gf];
+    if (lread == 0) freq_gain.shift = std::min(31u, cfg.freq[0].shift + kread * cfg.step_shift);
     if (lread == 0) integ = 0;
     if (ev) {
       if (!(frozen && probe_select == 0)) delta = clampv(note(x.ted, cfg.timing[g]), -65536, 65536);
       if (reseed) delta += cfg.jump;
       if (!(frozen && probe_select == 2) && (lread == 0 || lread == 3)) {
-        nu = uint32_t(nu + uint32_t(note(x.fdd, cfg.freq[gf])));
+        nu = uint32_t(nu + uint32_t(note(x.fdd, freq_gain)));
       } else if (!(frozen && probe_select == 2) && !kCoherent) {
         nu = uint32_t(nu + uint32_t(note(x.vq, cfg.freq[1])));
       }
@@ -410,6 +423,7 @@ struct ChannelModel {
     }
     x.out = Apply{sext(uint64_t(delta), 20), nu, theta};
     x.lock_state_after = lock_state;
+    x.run_after = run;
     x.probe_running_after = probe_running;
     if (outputs.size() != n) {
       std::fprintf(stderr, "model job order broken\n");
@@ -427,6 +441,7 @@ struct Action {
   Cfg cfg;
   Stim stim;
   bool soft_reset = false;
+  bool stimulus_only = false;
 };
 
 struct ObservedJob {
@@ -562,13 +577,49 @@ class Bench {
     for (int k = 0; k < 4; k++) tick();
     top_->rst_n = 1;
     tick();
-    check(top_->cfg_bits == kCfgBits, "configuration width", 0, 0);
+    check(top_->cfg_complete, "every configuration field driven", 0, 0,
+          std::to_string(top_->cfg_bits) + " bits in the package");
     check(top_->errors_bits == kErrorsBits, "errors width", 0, 0);
   }
 
   void write_cfg(unsigned c, const Cfg &cfg) {
-    std::memset(top_->cfg_data.data(), 0, sizeof(uint32_t) * top_->cfg_data.Words);
-    pack_cfg(top_->cfg_data.data(), cfg);
+    top_->cfg_enable = cfg.enable;
+    top_->cfg_profile = cfg.profile;
+    top_->cfg_detect_mask = cfg.detect_mask;
+    top_->cfg_ted_mask = cfg.ted_mask;
+    top_->cfg_ped_mask = cfg.ped_mask;
+    top_->cfg_fdd_pulse = cfg.fdd_pulse;
+    top_->cfg_monitor_pulse = cfg.monitor_pulse;
+    top_->cfg_phase_second_order = cfg.second_order;
+    top_->cfg_bm_shift = cfg.bm_shift;
+    top_->cfg_symrate_ksps = cfg.symrate;
+    top_->cfg_sps = cfg.sps;
+    top_->cfg_freq_init = cfg.freq_init;
+    uint64_t shifts = 0;
+    int loop = 0;
+    for (const Gain *pair : {cfg.timing, cfg.freq, cfg.phase, cfg.phase_int}) {
+      for (int k = 0; k < 2; k++) {
+        put_bits(top_->cfg_gain_mantissa.data(), 16 * (2 * loop + k), 16, pair[k].mant);
+        shifts |= uint64_t(pair[k].shift & 31) << (5 * (2 * loop + k));
+      }
+      loop++;
+    }
+    top_->cfg_gain_shift = shifts;
+    top_->cfg_lock_window = cfg.window;
+    top_->cfg_reseed_windows = cfg.reseed_windows;
+    top_->cfg_freq_threshold = cfg.freq_th;
+    top_->cfg_timing_threshold = cfg.timing_th;
+    top_->cfg_phase_threshold = cfg.phase_th;
+    top_->cfg_false_high = cfg.false_high;
+    top_->cfg_false_low = cfg.false_low;
+    top_->cfg_reseed_jump = cfg.jump;
+    top_->cfg_freq_steps = cfg.steps;
+    top_->cfg_freq_step_shift = cfg.step_shift;
+    top_->cfg_freq_length_shift = cfg.length_shift;
+    top_->cfg_freq_step_length = cfg.step_length;
+    top_->cfg_probe_enable = cfg.probe_enable;
+    top_->cfg_probe_select = cfg.probe_select;
+    top_->cfg_probe_length = cfg.probe_length;
     top_->cfg_write = 1;
     top_->cfg_channel = c;
   }
@@ -666,6 +717,10 @@ class Bench {
       const unsigned c = (rr_ + 1 + k) % kChannels;
       Chan &h = ch_[c];
       if (!h.active || h.commit_pending || cycle_ < h.resume_cycle) continue;
+      while (!h.actions.empty() && h.actions.front().stimulus_only && h.issued >= h.actions.front().at_jobs) {
+        h.stim = h.actions.front().stim;
+        h.actions.pop_front();
+      }
       if (!h.actions.empty() && h.issued >= h.actions.front().at_jobs) {
         h.commit_pending = true;
         continue;
@@ -890,6 +945,12 @@ class Bench {
     ch_[c].actions.push_back(Action{at_jobs, cfg, stim});
   }
 
+  // a change of stimulus alone keeps the monitor state, which a commit would clear
+  void schedule_stimulus(unsigned c, uint64_t at_jobs, const Stim &stim) {
+    ch_[c].actions.push_back(
+        Action{at_jobs, ch_[c].actions.empty() ? ch_[c].model.cfg : ch_[c].actions.back().cfg, stim, false, true});
+  }
+
   void schedule_soft_reset(unsigned c, uint64_t at_jobs) {
     ch_[c].actions.push_back(Action{at_jobs, ch_[c].actions.empty() ? ch_[c].model.cfg : ch_[c].actions.back().cfg,
                                     ch_[c].stim, true});
@@ -918,6 +979,48 @@ Stim quiet_stim() {
   s.random_angles = false;
   s.angle = {0, 0, 0, 0};
   return s;
+}
+
+// band, run and schedule values, drawn toward their edges
+void random_lock_fields(Cfg &c, std::mt19937_64 &rng) {
+  auto edge = [&]() -> uint32_t {
+    switch (rng() % 8) {
+      case 0: return 0x7fffffffu;
+      case 1: return 0x80000000u;
+      case 2: return uint32_t(int32_t(rng() % 5) - 2);
+      case 3: return uint32_t(rng());
+      default: {
+        const unsigned bits = 6 + rng() % 20;
+        const int64_t v = int64_t((uint64_t(1) << bits) | (rng() & ((uint64_t(1) << bits) - 1)));
+        return uint32_t(rng() & 1 ? v : -v);
+      }
+    }
+  };
+  switch (rng() % 8) {
+    case 0:
+    case 1:
+    case 2:
+      c.false_high = 0x7fffffffu;
+      c.false_low = 0x80000000u;
+      break;
+    case 3:
+    case 4:
+    case 5: c.band(uint32_t(1 + rng() % 2000000)); break;
+    default:
+      c.false_high = edge();
+      c.false_low = edge();
+      break;
+  }
+  c.reseed_windows = rng() & 3;
+  const unsigned pick = rng() % 4;
+  c.steps = pick < 2 ? 0 : (pick == 2 ? 7 : 1 + rng() % 6);
+  c.step_shift = rng() & 3;
+  c.length_shift = rng() & 3;
+  const unsigned lengths[8] = {0, 0, 1, 1, 2, 16, 0, 1};
+  c.step_length = lengths[rng() % 8];
+  if (rng() % 12 == 0) c.step_length = rng() % 300;
+  if (rng() % 16 == 0) c.step_length = 65535;
+  if (rng() % 4 == 0) c.freq[0].shift = 28 + rng() % 4;
 }
 
 Cfg random_cfg(std::mt19937_64 &rng) {
@@ -955,7 +1058,7 @@ Cfg random_cfg(std::mt19937_64 &rng) {
   c.freq_th = threshold();
   c.timing_th = threshold();
   c.phase_th = threshold();
-  c.false_th = threshold();
+  random_lock_fields(c, rng);
   c.jump = rng() % (8 * c.sps + 1);
   c.probe_enable = rng() % 6 == 0;
   c.probe_select = rng() & 3;
@@ -995,7 +1098,7 @@ void test_false_lock(Result &r, uint64_t seed) {
   c.window = 16;
   c.freq_th = 1000;
   c.timing_th = 0xffffffffu;
-  c.false_th = 1000;
+  c.band(1000);
   c.ted_mask = 1;
   c.monitor_pulse = 1;
   c.jump = 4000;
@@ -1069,7 +1172,6 @@ void test_lock_walk(Result &r, uint64_t seed) {
   cfg.freq_th = 1000;
   cfg.timing_th = 0xffffffffu;
   cfg.phase_th = 1000;
-  cfg.false_th = 0xffffffffu;
   cfg.ted_mask = 1;
   cfg.ped_mask = 1;
   cfg.fdd_pulse = 2;
@@ -1151,7 +1253,6 @@ void test_loss(Result &r, uint64_t seed) {
   cfg.freq_th = 1000;
   cfg.timing_th = 5000;
   cfg.phase_th = 1000;
-  cfg.false_th = 0xffffffffu;
   cfg.ted_mask = 1;
   cfg.ped_mask = 2;
   cfg.monitor_pulse = 1;
@@ -1175,7 +1276,7 @@ void test_loss(Result &r, uint64_t seed) {
   b.schedule_commit(c, 180, cfg, rotated);
   b.schedule_commit(c, 240, cfg, quiet);
   Cfg falsecfg = cfg;
-  falsecfg.false_th = 1000;
+  falsecfg.band(1000);
   b.schedule_commit(c, 300, falsecfg, quiet);
   b.schedule_commit(c, 360, cfg, quiet);
   b.schedule_commit(c, 420, cfg, noise);
@@ -1388,7 +1489,6 @@ void test_fall_back(Result &r, uint64_t seed) {
   good.freq_th = 1000;
   good.timing_th = 0xffffffffu;
   good.phase_th = 1000;
-  good.false_th = 0xffffffffu;
   good.ted_mask = 1;
   good.ped_mask = 1;
   good.monitor_pulse = 1;
@@ -1406,7 +1506,7 @@ void test_fall_back(Result &r, uint64_t seed) {
   Cfg frequency_bad = good;
   frequency_bad.freq_th = 0x7fffffffu;
   Cfg false_lock = good;
-  false_lock.false_th = 1000;
+  false_lock.band(1000);
 
   // commit job, configuration
   const std::vector<std::pair<uint64_t, Cfg>> commits = {
@@ -1492,8 +1592,317 @@ void test_gain_saturation(Result &r, uint64_t seed) {
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
+// schedule checks
+
+// counted jobs of the whole schedule, its last step included
+uint64_t schedule_jobs(const Cfg &c) {
+  uint64_t jobs = 0;
+  for (unsigned k = 0; k <= c.steps; k++) jobs += uint64_t(std::max(1u, c.step_length)) << (k * c.length_shift);
+  return jobs;
+}
+
+// first state 3 of a context, counted job c being job 8 + c
+uint32_t schedule_end(const Cfg &c) {
+  const uint64_t windows = std::max<uint64_t>(1, (schedule_jobs(c) + c.window - 1) / c.window);
+  return uint32_t(8 + windows * c.window);
+}
+
+Cfg schedule_cfg(unsigned steps, unsigned step_shift, unsigned length_shift, unsigned step_length) {
+  Cfg c = base_cfg();
+  c.freq_th = 0x7fffffffu;
+  c.timing_th = 0xffffffffu;
+  c.freq[0] = {40000, 10};
+  c.fdd_pulse = 1;
+  c.steps = steps;
+  c.step_shift = step_shift;
+  c.length_shift = length_shift;
+  c.step_length = step_length;
+  return c;
+}
+
+Stim schedule_stim() {
+  Stim s = quiet_stim();
+  s.noise = 3000;
+  s.mid = Cx{20000, -9000};
+  s.ontime[1] = Cx{25000, 12000};
+  s.early[1] = Cx{-4000, 6000};
+  s.late[1] = Cx{7000, -2000};
+  return s;
+}
+
+// first job of the context whose write-back shows the state
+int first_state(const Bench::Chan &h, uint32_t context, int state, uint32_t from = 0) {
+  for (const auto &o : h.observed)
+    if (o.context == context && o.index >= from && o.lock_state == state) return int(o.index);
+  return -1;
+}
+
+// every step reached in state 0, with frequency errors to scale
+void check_steps(Bench &b, unsigned c, uint32_t context, const Cfg &cfg) {
+  const auto &h = b.ch_[c];
+  unsigned highest = 0;
+  int moved = 0;
+  for (const auto &[key, x] : h.model_jobs) {
+    if (key.first != context || x.lock_state_before != 0) continue;
+    highest = std::max(highest, x.step_before);
+    moved += x.errors_valid && x.fdd != 0;
+  }
+  b.check(highest == cfg.steps, "every step run in state 0", c, highest);
+  b.check(moved > 10, "frequency errors in state 0", c, uint32_t(moved));
+}
+
+// steps 0, 1 and 7, step shifts 0 to 3 and lengths 0, 1 and a few hundred, with acquisition shifts
+// of 12 and 29 that reach the cap of 31
+void test_schedule(Result &r, uint64_t seed) {
+  Bench b(seed, "freq_schedule");
+  b.reset();
+  std::vector<Cfg> cfgs = {schedule_cfg(0, 3, 2, 300), schedule_cfg(1, 3, 0, 250), schedule_cfg(7, 3, 0, 1),
+                           schedule_cfg(7, 3, 0, 0),   schedule_cfg(4, 0, 2, 1),   schedule_cfg(3, 2, 2, 1),
+                           schedule_cfg(1, 3, 0, 32),  schedule_cfg(2, 1, 1, 60),  schedule_cfg(7, 1, 0, 0)};
+  cfgs[2].freq[0].shift = 12;
+  cfgs[3].freq[0].shift = 29;
+  for (unsigned c = 0; c < cfgs.size(); c++) b.start(c, cfgs[c], schedule_stim(), 540);
+  b.run(400000);
+  b.sweep_ring();
+  for (unsigned c = 0; c < cfgs.size(); c++) {
+    const int end = first_state(b.ch_[c], 1, 3);
+    char buf[80];
+    std::snprintf(buf, sizeof buf, "first state 3 at job %d, expected %u", end, schedule_end(cfgs[c]));
+    b.check(end == int(schedule_end(cfgs[c])), "end of state 0", c, uint32_t(end), buf);
+    check_steps(b, c, 1, cfgs[c]);
+  }
+  int capped = 0;
+  for (const auto &[key, x] : b.ch_[3].model_jobs) capped += x.lock_state_before == 0 && x.step_before > 0;
+  b.check(capped > 5, "jobs at the capped shift", 3, uint32_t(capped));
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// commits and a context start in the middle of the schedule, a loss from tracking that runs the
+// schedule again, and probes started during it
+void test_schedule_commits(Result &r, uint64_t seed) {
+  Bench b(seed, "schedule_commits");
+  b.reset();
+  const Cfg base = schedule_cfg(7, 2, 0, 40);
+  const Stim s = schedule_stim();
+  for (unsigned c = 0; c < 6; c++) b.start(c, base, s, 100);
+
+  Cfg keep = base;
+  keep.timing[0].mant = 1234;
+  b.schedule_commit(0, 100, keep, s);
+  Cfg fewer = base;
+  fewer.steps = 1;
+  b.schedule_commit(1, 100, fewer, s);
+  b.schedule_soft_reset(2, 100);
+  Cfg moved = base;
+  moved.sps = 0x5000;
+  b.schedule_commit(3, 100, moved, s);
+  Cfg probe = base;
+  probe.probe_enable = true;
+  probe.probe_length = 30;
+  probe.probe_select = 3;
+  b.schedule_commit(4, 100, probe, s);
+  probe.probe_select = 2;
+  b.schedule_commit(5, 100, probe, s);
+
+  Cfg open = schedule_cfg(2, 3, 0, 20);
+  open.freq_th = 0x80000000u;
+  open.phase_th = 0x80000000u;
+  b.start(6, open, s, 100);
+  Cfg deaf = open;
+  deaf.freq_th = 0x7fffffffu;
+  b.schedule_commit(6, 120, deaf, s);
+  for (unsigned c = 0; c < 7; c++) b.ch_[c].target_jobs = 260;
+  b.run(400000);
+  b.sweep_ring();
+
+  auto step_at = [&](unsigned c, uint32_t context, uint32_t n) {
+    auto x = b.ch_[c].model_jobs.find({context, n});
+    return x == b.ch_[c].model_jobs.end() ? -1 : int(x->second.step_before);
+  };
+
+  // step 2 starts at job 89 and has counted 11 jobs by the commit. The other 29 are counted from
+  // job 109, or from job 139 after a probe, because the probe holds the hold-off as well.
+  b.check(step_at(0, 1, 100) == 2 && step_at(0, 1, 137) == 2 && step_at(0, 1, 138) == 3, "commit keeps the step",
+          0, 138);
+  b.check(step_at(1, 1, 100) == 1 && first_state(b.ch_[1], 1, 3) == 140, "fewer steps limit the step", 1,
+          uint32_t(first_state(b.ch_[1], 1, 3)));
+  b.check(step_at(2, 2, 9) == 0 && step_at(2, 2, 49) == 1, "soft reset restarts the schedule", 2, 49);
+  b.check(step_at(3, 2, 9) == 0 && step_at(3, 2, 49) == 1, "new context restarts the schedule", 3, 49);
+  b.check(step_at(4, 1, 167) == 2 && step_at(4, 1, 168) == 3, "probe holds the step", 4, 168);
+
+  // state 0 ends at job 72, lock at 104, loss at 144 and the second schedule ends at 208
+  const auto &h = b.ch_[6];
+  const int lock = first_state(h, 1, 2);
+  const int loss = first_state(h, 1, 0, 80);
+  b.check(lock == 104, "lock after the schedule", 6, uint32_t(lock));
+  b.check(loss == 144 && step_at(6, 1, 145) == 0 && step_at(6, 1, 165) == 1 && step_at(6, 1, 185) == 2,
+          "loss runs the schedule again", 6, uint32_t(loss));
+  b.check(first_state(h, 1, 3, 145) == 208, "second schedule ends", 6, uint32_t(first_state(h, 1, 3, 145)));
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// monitor sums of the judged windows on a channel of fixed inputs, from the model alone
+std::vector<JobExpect> judged_windows(const Cfg &cfg, const Stim &stim, uint32_t jobs) {
+  ChannelModel m;
+  m.commit(cfg, true);
+  std::deque<ProbeExpect> probes;
+  std::vector<JobExpect> out;
+  MfOut fixed{};
+  for (int p = 0; p < kPulses; p++) {
+    fixed.ontime[p] = stim.ontime[p];
+    fixed.early[p] = stim.early[p];
+    fixed.late[p] = stim.late[p];
+  }
+  fixed.mid = stim.mid;
+  for (uint32_t n = 0; n < jobs; n++) {
+    const JobExpect x = m.job(0, n, n >= 5 ? fixed : MfOut{}, n >= 6 ? fixed : MfOut{}, stim.angle, Cx{}, 8, probes);
+    if (x.judged) out.push_back(x);
+  }
+  return out;
+}
+
+// the band with the monitor sum of the state 3 window on each edge and beyond it, bands with
+// false_high <= false_low, and long windows whose sums pass 2^31 on either side
+void test_false_band(Result &r, uint64_t seed) {
+  Bench b(seed, "false_band");
+  b.reset();
+  Cfg cfg = base_cfg();
+  cfg.freq_th = 0x7fffffffu;
+  cfg.timing_th = 0xffffffffu;
+  cfg.ted_mask = 0;
+  cfg.monitor_pulse = 1;
+  cfg.jump = 3000;
+  Stim up = quiet_stim();
+  up.ontime[1] = Cx{20000, 5000};
+  up.late[1] = Cx{9000, -3000};
+  up.early[1] = Cx{-9000, 3000};
+  Stim down = up;
+  std::swap(down.late[1], down.early[1]);
+  const int64_t high = judged_windows(cfg, up, 41).at(1).monitor_sum;
+  const int64_t low = judged_windows(cfg, down, 41).at(1).monitor_sum;
+  b.check(high > 0 && low < 0, "monitor sums of either sign", 0, 0);
+
+  struct Edge {
+    const Stim *stim;
+    int64_t high, low;
+    bool reseed;
+  };
+  const int64_t off_high = 0x7fffffff, off_low = -0x80000000LL;
+  const std::vector<Edge> edges = {{&up, high, off_low, true},      {&up, high + 1, off_low, false},
+                                   {&up, high - 1, off_low, true},  {&down, off_high, low, true},
+                                   {&down, off_high, low - 1, false}, {&down, off_high, low + 1, true},
+                                   {&up, 0, 0, true},               {&down, -5, 5, true}};
+  for (unsigned c = 0; c < edges.size(); c++) {
+    Cfg e = cfg;
+    e.false_high = uint32_t(edges[c].high);
+    e.false_low = uint32_t(edges[c].low);
+    b.start(c, e, *edges[c].stim, 60);
+  }
+
+  // the window is widened by a commit in state 3, so that state 0 stays short
+  Stim full = quiet_stim();
+  full.ontime[1] = Cx{131071, 131071};
+  full.late[1] = Cx{131071, 131071};
+  full.early[1] = Cx{-131072, -131072};
+  Stim negative = full;
+  std::swap(negative.late[1], negative.early[1]);
+  Cfg wide = cfg;
+  wide.window = 2100;
+  for (unsigned c : {14u, 15u}) {
+    b.start(c, cfg, c == 14 ? full : negative, 25);
+    b.schedule_commit(c, 25, wide, c == 14 ? full : negative);
+    b.ch_[c].target_jobs = 25 + 9 + 2100 + 4;
+  }
+  b.run(2000000);
+  b.sweep_ring();
+
+  for (unsigned c = 0; c < edges.size(); c++) {
+    auto x = b.ch_[c].model_jobs.find({1, 40});
+    const bool judged = x != b.ch_[c].model_jobs.end() && x->second.judged;
+    b.check(judged && x->second.false_lock == edges[c].reseed, "band edge", c, 40);
+  }
+  for (unsigned c : {14u, 15u}) {
+    auto x = b.ch_[c].model_jobs.find({1, 25 + 9 + 2100 - 1});
+    const bool beyond = x != b.ch_[c].model_jobs.end() && x->second.judged &&
+                        (c == 14 ? x->second.monitor_sum > 0x7fffffffLL : x->second.monitor_sum < -0x80000000LL);
+    b.check(beyond && x->second.false_lock, "sum beyond 32 bits", c, 25 + 9 + 2100 - 1);
+  }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// runs of false-lock windows in tracking for reseed_windows 0 to 3, lowered by clean windows and
+// broken by windows that are not frequency good, and a probe started during a run
+void test_reseed_run(Result &r, uint64_t seed) {
+  Bench b(seed, "reseed_run");
+  b.reset();
+  Cfg cfg = base_cfg();
+  cfg.freq_th = 100000;
+  cfg.timing_th = 0xffffffffu;
+  cfg.phase_th = 0x80000000u;
+  cfg.ted_mask = 0;
+  cfg.monitor_pulse = 0;
+  cfg.band(50000);
+  cfg.jump = 2500;
+  Stim clean = quiet_stim();
+  clean.ontime[0] = Cx{30000, 0};
+  Stim false_lock = clean;
+  false_lock.late[0] = Cx{9000, 0};
+  false_lock.early[0] = Cx{-9000, 0};
+  Stim weak = clean;
+  weak.ontime[0] = Cx{3000, 0};
+
+  // job, stimulus
+  const std::vector<std::pair<uint64_t, const Stim *>> timeline = {
+      {58, &false_lock}, {74, &clean}, {90, &false_lock}, {122, &clean}, {138, &false_lock}, {175, &clean},
+      {230, &false_lock}, {260, &weak}, {300, &clean}, {355, &false_lock}, {450, &clean}};
+  for (unsigned c = 0; c < 5; c++) {
+    Cfg e = cfg;
+    e.reseed_windows = c < 4 ? c : 3;
+    b.start(c, e, clean, 500);
+    for (const auto &[at, stim] : timeline) b.schedule_stimulus(c, at, *stim);
+  }
+  Cfg probe = cfg;
+  probe.reseed_windows = 3;
+  probe.probe_enable = true;
+  probe.probe_select = 3;
+  probe.probe_length = 20;
+  auto &actions = b.ch_[4].actions;
+  auto at = std::find_if(actions.begin(), actions.end(), [](const Action &a) { return a.at_jobs > 80; });
+  actions.insert(at, Action{80, probe, false_lock});
+  b.run(600000);
+  b.sweep_ring();
+
+  for (unsigned c = 0; c < 5; c++) {
+    const unsigned windows = c == 0 ? 1 : (c < 4 ? c : 3);
+    int reseeds = 0, held = 0, clean_break = 0, frequency_break = 0;
+    for (const auto &[key, x] : b.ch_[c].model_jobs) {
+      if (!x.judged || x.lock_state_before != 2) continue;
+      if (x.false_lock) {
+        reseeds++;
+        b.check(x.run_before + 1 == windows, "re-seed after the run", c, key.second);
+      }
+      held += x.run_after > 0;
+      clean_break += x.run_before > 0 && x.run_after + 1 == x.run_before && x.lock_state_after == 2;
+      frequency_break += x.run_before > 0 && x.lock_state_after == 0;
+    }
+    b.check(reseeds >= (c < 4 ? 2 : 1), "re-seeds from tracking", c, uint32_t(reseeds));
+    if (windows > 1) b.check(held >= 2, "false-lock windows held in tracking", c, uint32_t(held));
+    if (windows > 1 && c < 4) b.check(clean_break >= 1, "run lowered by a clean window", c, uint32_t(clean_break));
+    if (c == 3) b.check(frequency_break >= 1, "run broken by frequency", c, uint32_t(frequency_break));
+  }
+
+  // the probe commit clears a run of one window
+  const auto &jobs = b.ch_[4].model_jobs;
+  auto before = jobs.find({1, 72});
+  auto after = std::find_if(jobs.lower_bound({1, 81}), jobs.end(), [](const auto &j) { return j.second.judged; });
+  b.check(before != jobs.end() && before->second.run_after == 1 && after != jobs.end() &&
+              after->second.run_before == 0 && after->second.run_after == 1,
+          "probe commit clears the run", 4, after == jobs.end() ? 0 : after->first.second);
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
 struct Coverage {
-  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0;
+  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held_windows = 0;
 } coverage;
 
 // channels at full load with random configurations and commits; eight
@@ -1517,7 +1926,7 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
         case 0: next = random_cfg(b.rng_); break;
         case 1:
           next.timing[0].mant = b.rng_() & 0xffff;
-          next.false_th = uint32_t(b.rng_());
+          random_lock_fields(next, b.rng_);
           next.probe_enable = b.rng_() & 1;
           next.probe_select = b.rng_() & 3;
           next.probe_length = b.rng_() % 40;
@@ -1534,21 +1943,25 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
   }
   b.run(2000000);
   b.sweep_ring();
-  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0;
+  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held = 0;
   for (unsigned c = 0; c < channels; c++) {
     for (const auto &[key, x] : b.ch_[c].model_jobs) {
       locks += x.lock;
       losses += x.loss;
       reseeds += x.false_lock;
       probe_jobs += x.probe_running_before;
+      step_jobs += x.lock_state_before == 0 && x.step_before > 0;
+      held += x.run_after > 0;
     }
   }
-  std::printf("  locks %d losses %d re-seeds %d probe jobs %d tight reads %d\n", locks, losses, reseeds,
-              probe_jobs, b.tight_reads_);
+  std::printf("  locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d tight reads %d\n", locks,
+              losses, reseeds, probe_jobs, step_jobs, held, b.tight_reads_);
   coverage.locks += locks;
   coverage.losses += losses;
   coverage.reseeds += reseeds;
   coverage.probe_jobs += probe_jobs;
+  coverage.step_jobs += step_jobs;
+  coverage.held_windows += held;
   if (long_latency) b.check(b.tight_reads_ > 50, "reads right after the write-back of job n - 3", 0, 0);
   r.add(b.name_ + " (mf " + std::to_string(b.mf_latency_) + ", vit " + std::to_string(b.vit_latency_) + ")",
         b.failures_ == 0, b.checks_);
@@ -1576,14 +1989,19 @@ int main(int argc, char **argv) {
   test_fall_back(r, seed + 10);
   test_gain_saturation(r, seed + 7);
   test_loss(r, seed + 8);
+  test_schedule(r, seed + 13);
+  test_schedule_commits(r, seed + 14);
+  test_false_band(r, seed + 15);
+  test_reseed_run(r, seed + 16);
   for (uint64_t k = 0; k < 6; k++) test_random(r, seed + 100 + k, kChannels, false);
   for (uint64_t k = 0; k < 4; k++) test_random(r, seed + 200 + k, 8, false);
   test_random(r, seed + 300, 4, true);
   test_random(r, seed + 301, 8, true);
-  std::printf("random totals: locks %d losses %d re-seeds %d probe jobs %d\n", coverage.locks, coverage.losses,
-              coverage.reseeds, coverage.probe_jobs);
+  std::printf("random totals: locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d\n",
+              coverage.locks, coverage.losses, coverage.reseeds, coverage.probe_jobs, coverage.step_jobs,
+              coverage.held_windows);
   r.add("random event coverage", coverage.locks > 0 && coverage.losses > 0 && coverage.reseeds > 0 &&
-                                     coverage.probe_jobs > 0, 1);
+                                     coverage.probe_jobs > 0 && coverage.step_jobs > 0, 1);
   if (model_only) std::printf("model only, the RTL was not checked\n");
   std::printf("%d passed, %d failed\n", r.passed, r.failed);
   return r.failed == 0 ? 0 : 1;
