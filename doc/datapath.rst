@@ -696,7 +696,7 @@ mode       build         W     timing      frequency   phase       frequency   p
 GMSK       coherent      256   1.4e-2,     5e-3,       3e-2,       89,600      640,000      258,206
                                1e-3        5e-4        1e-2
 GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 5e-4  none        12,800      waived       8,405
-2RC        coherent      512   1.4e-2,     5e-3,       3e-2,       76,800      614,400      712,502
+2RC        coherent      256   1.4e-2,     5e-3,       3e-2,       19,200      307,200      356,251
                                1e-3        2e-4        1e-2
 2RC        noncoherent   1792  1e-2, 1e-3  1e-3, 2e-4  none        179,200     waived       5,344
 3RC        coherent      4096  2e-2, 1e-3  2e-5, 2e-5  4e-2,       32,768      38,912,000   12,039,066
@@ -707,18 +707,22 @@ GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 5e-4  none        12,800      w
 In the noncoherent build the tracking frequency bandwidth is that of the FDD
 in state 3. The same gain gives the ``e_vq`` loop of states 1 and 2 a
 bandwidth of 4.9e-3 for GMSK, 2.2e-3 for 2RC and 2.2e-4 for 3RC. The
-false-lock threshold ``T`` is 327,680 for coherent 3RC and 245,760 for
-noncoherent 3RC, whose monitor uses pulse 1, and 46,592 for noncoherent 2RC.
-The loop files write it as the band ``false_high = T``, ``false_low = -T``
-and give the pair ``0x7FFFFFFF``, ``0x80000000`` in the other modes, with
-``reseed_windows`` 1 and ``FREQ_SCHEDULE`` zero in every mode. The re-seed jump is one input sample
+false-lock band is ``(327,680, -327,680)`` for coherent 3RC (80 per symbol),
+``(184,320, -245,760)`` for noncoherent 3RC (45 and -60 per symbol), whose
+monitor uses pulse 1, and ``(71,680, -50,176)`` for noncoherent 2RC (40 and
+-28 per symbol). The other modes give the pair ``0x7FFFFFFF``,
+``0x80000000``. ``reseed_windows`` is 3 in noncoherent 2RC and 3RC and 1
+elsewhere. Coherent 2RC runs the frequency gain schedule ``0x012C0031``
+(one step after the first, ``step_shift`` 3, steps of 300 jobs), and every
+other mode has ``FREQ_SCHEDULE`` zero. The re-seed jump is one input sample
 (``0x10000``), except in noncoherent 2RC, where it is half a symbol. 3RC
 uses ``2e-2`` for its second-order phase acquisition gains and ``4e-2`` for
 the first-order one. The GMSK thresholds are about a quarter of the
 locked mean of ``c_ref`` and four tenths of that of ``c_phase`` (1,280 and
 6,040 per symbol closed loop at 10 dB), while a slipping carrier gives about
--400 and -360. The 2RC thresholds lie between the locked values (411 and
-2,807 per symbol at 12 dB) and those of a slipping carrier (-69 and 383).
+-400 and -360. The 2RC thresholds, 75 and 1,200 per symbol, lie between the locked
+values (411 and 2,807 per symbol at 12 dB) and those of a slipping carrier
+(-69 and 383).
 The 3RC settings are explained below. The noncoherent GMSK
 frequency threshold is 50 per symbol against a locked mean of about 1,250,
 because the locked window sums have a heavy lower tail (0.1 % of the windows
@@ -743,8 +747,8 @@ The noncoherent build therefore runs its TED on pulses 0 to 2 (loop file key
 ``ted_mask_nc``), while the monitor stays on pulse 0. Both are zero at the
 true lock point, but the false zero of the three-pulse TED lies about 0.02
 symbol from that of the monitor, where the monitor is steep, and the monitor
-sum averages about -26 per symbol there at Es/N0 20 dB. The false-lock
-threshold is 26 per symbol. The pull-in range of the true zero reaches from
+sum averages about -26 per symbol there at Es/N0 20 dB. The false-lock band
+is 40 and -28 per symbol. The pull-in range of the true zero reaches from
 about 0.52 symbol early to 0.15 symbol late. The re-seed jump delays the timing by half a
 symbol, the largest jump allowed, which moves a channel from the false zero
 to about 0.13 symbol early. From the true zero it lands half a symbol early,
@@ -755,15 +759,23 @@ each number of samples per symbol (``reseed_jump_nc_sps4`` and so on).
 During a pull-in both detectors see the same timing error, and the monitor
 sum is about four times the TED sum (the ratio of their slopes), or more when
 the pull-in is fast. The timing threshold of 0.0043 symbol, 3.0 per symbol,
-is about a ninth of the false-lock threshold, so a window that is timing good
+is about a ninth of the lower edge of the false-lock band, so a window that is timing good
 during a pull-in does not also show false lock, and the window after a jump
 does not re-seed again. The timing acquisition bandwidth is 1e-2, so a jump
 is pulled in within about a hundred symbols.
 
-The false-lock threshold is a compromise. The monitor sum at the false zero
+The false-lock band is a compromise. The monitor sum at the false zero
 varies from window to window (-3 to -50 per symbol at 20 dB), because the
-monitor is steep there, while the locked sum at Es/N0 10 dB has a heavy tail
-that a longer window shortens only slowly. ``lock_point_2rc_nc`` runs 6,000
+monitor is steep there, while the locked sum at Es/N0 10 dB has heavy tails
+on both sides that a longer window shortens only slowly (mean -1.8, standard
+deviation 7.9, 1st and 99th percentiles -19.2 and 15.2, extremes -89.4 and
+62.7 per symbol over 3,790 windows on seeds 9000 to 9199). A timing point
+0.33 symbol early gives +21 to +47. The failures of the former symmetric
+threshold of 26 began with a re-seed in state 3 or 1 on a locked window of
+-27 to -33 per symbol, after which the jump landed near the false zero, and
+in tracking on single windows in either tail. The lower edge therefore moved
+to -28, the upper edge to 40, and a channel in tracking is re-seeded only
+when the run ``r`` reaches 3. ``lock_point_2rc_nc`` runs 6,000
 symbols, so the window cannot be longer than about 1,800 symbols. A re-seed
 from the true zero lands at the edge of the two pull-in ranges, and a quarter
 to a half of such channels settle on the false zero or slip a symbol, so
@@ -896,9 +908,19 @@ sum of 29, 40 and 41 per symbol at 10, 12 and 20 dB in the coherent build and
 false-lock threshold of 36.6 per symbol, 60 coherent runs at 12 dB reported
 96 losses. The coherent threshold of 80 per symbol leaves the timing false
 lock, whose monitor sum is 38 to 65, to ``c_phase``. The noncoherent build
-has no ``c_phase``, and its threshold of 60 per symbol lies at the monitor
-sum of a timing false lock at 10 dB (57 to 62 in the run examined), so such
-a false lock is re-seeded only at times. In the BER test's configuration,
+has no ``c_phase``. Its former threshold of 60 per symbol lay at the
+monitor sum of a timing false lock at 10 dB (57 to 62 in the run examined),
+so such a false lock was re-seeded only at times. The band of 45 and -60 per
+symbol with ``reseed_windows`` 3 catches it, while the locked sum of the
+BER-test receiver (mean 27.6 and 17.0, 99th percentile 50.8 and 42.9 per
+symbol at 12 and 10 dB) stays inside it in all but rare windows, which the
+run ``r`` absorbs. The receiver of the false-lock target (TED on pulses 0
+and 1) has a locked mean of -19.2 per symbol and a timing false lock at 23
+to 54 per symbol, below the locked sum of the BER-test receiver, so no one
+band serves both. Those false locks wait in state 3, where ``R`` does not
+act, with a ``c_ref`` of -90 to -125 per symbol. An upper edge of 22 per
+symbol catches them (79 of 80 tuning runs) but left 145 of 200 BER-test
+runs in tracking with 60 losses. In the BER test's configuration,
 40 coherent runs of 200,000 symbols at each of 10 and 12 dB reported no loss
 in 3,600 windows in tracking, with monitor sums of at most 75 per symbol. 80
 noncoherent runs at each point reported 2 losses in 7,126 windows, both at
@@ -910,6 +932,61 @@ false-lock threshold of either 150,000 or 327,680.
 
 The 3RC settings were chosen in the double-precision model on seeds 9000 to
 9079, 9120 to 9319, 9500 to 9519 (noise only) and 9700 to 9779.
+
+Quaternary acquisition from a quarter of the symbol rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The quaternary modes are measured under the conditions of the acquisition
+target at the Es/N0 of the false-lock target, 12 dB. Each of 40 runs (seeds
+4001 to 4040) starts from a carrier offset of a quarter of the symbol rate
+with a random sign, a timing offset uniform within half a symbol and a
+uniform carrier phase, at 4 samples per symbol, and reaches lock when its
+first lock event comes by job 4,000 and its decisions are right as the lock
+definition states. Lock times are the jobs of the first lock event. The
+double-precision model gave the following, with the loop files' settings.
+
+================  =========  =====================================  ==================
+mode, build       locked by  lock event, min, median, 90th          locked by 20,000
+                  4,000      percentile, max                        symbols
+================  =========  =====================================  ==================
+2RC coherent      26 of 40   1,288, 2,312, 4,360, 5,896             35 of 40 by 6,000
+2RC noncoherent   0 of 40    5,384 in 16 runs by 6,000              40 of 40, median
+                                                                    7,176
+3RC coherent      0 of 40    none                                   none
+3RC noncoherent   0 of 40    none                                   none
+================  =========  =====================================  ==================
+
+No quaternary mode meets the 38 of 40 of the acquisition target. The causes
+are the following.
+
+- 3RC. The FDD's pattern noise averages like white noise of about 0.9 cycles
+  per symbol in one symbol. After a schedule of four steps from
+  ``B_nu T_s = 5e-3`` lasting about 5,000 symbols the word at the hand-off
+  was still 0.016 cycles per symbol rms from the offset, while the phase
+  loop and the ``e_vq`` loop pull in from a few thousandths. Reaching 0.003
+  would take about 90,000 symbols of averaging. With that schedule and a
+  window of 1,024, 25 of 40 coherent and 17 of 40 noncoherent runs locked
+  within 20,000 symbols (medians 11,272 and 9,233), and a shorter window
+  doubles the noise of the lock statistics. The same schedule lowered
+  acquisition from 1e-3 cycles per symbol at 20 dB from 40 to 29 of 40
+  coherent and from 37 to 25 noncoherent runs, so 3RC keeps its FDD at
+  ``2e-5`` with no schedule.
+- Noncoherent 2RC. The earliest lock event is at ``3 W + 9 = 5,385`` jobs.
+  A window of 768 gave 591 losses and 13 hang-ups in 100 hold runs at
+  10 dB, because the timing limit of 0.0043 symbol and the frequency
+  threshold are too tight for a shorter window, and even then only 17 of 40
+  runs locked by job 4,000.
+- Coherent 2RC. The FDD word at the hand-off is 0.017 cycles per symbol rms
+  from the offset, at the edge of the phase loop's pull-in, and the
+  coherence sums of a window of 256 separate less well, so some channels
+  declare tracking with wrong decisions. A search of 130 settings of the
+  window, schedule, thresholds and bandwidths found none above 78 % on the
+  tuning seeds.
+
+The settings were tuned on seeds 9000 to 9999, measured on 4001 to 4040,
+and the runs of this section are tuning runs that no make target repeats.
+The same conditions are measured on the RTL by
+``make target-acquisition-quaternary``, whose results are in the README.
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -931,13 +1008,15 @@ GMSK noncoherent, target conditions            40 of 40, latest    4001 to
 GMSK pull-in check                             10 of 10 at 0.5,    4101 to
                                                none of 10 at 1.0   4110, 4201
                                                                    to 4210
-2RC noncoherent lock point check               20 of 20 (19        4301 to
+2RC noncoherent lock point check               19 of 20 (19        4301 to
                                                needed), 3          4320
-                                               re-seeds
+                                               re-seeds, 4310
+                                               missed
 2RC noncoherent acquisition check              20 of 20 (19        4401 to
                                                needed)             4420
-2RC noncoherent hold check                     1 hang-up, 2        4501 to
-                                               re-seeds in 405     4524
+2RC noncoherent hold check                     no hang-up, no      4501 to
+                                               re-seed and no      4524
+                                               loss in 408
                                                windows (none
                                                allowed)
 3RC coherent, Es/N0 20 dB, 1e-3 cycles per     19 of 20 (19        4401 to
@@ -951,11 +1030,8 @@ of 0, 10 and 20 dB, both builds                12 runs             4452
 3RC coherent, BER test configuration, 10 and   12 of 12 tracking   4471 to
 12 dB, 36,000 symbols                          at the end, no      4476
                                                loss in 60 windows
-3RC noncoherent, the same                      11 of 12 (12        4471 to
-                                               needed), no loss    4476
-                                               in 49 windows,
-                                               4474 at 12 dB not
-                                               locked
+3RC noncoherent, the same                      12 of 12, no loss   4471 to
+                                               in 54 windows       4476
 GMSK coherent, target conditions               199 of 200          9200 to
                                                                    9399
 GMSK noncoherent, target conditions            975 of 1,000        9000 to

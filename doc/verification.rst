@@ -10,7 +10,10 @@ receiver (``dv/model/pg_float_model``) is the reference for error rates and
 acquisition, and a CPM modulator built from the signal model of the
 reference thesis (*Reduced-Complexity Joint Frequency, Timing and Phase
 Recovery for PAM Based CPM Receivers*, chapter 2) produces the stimulus with AWGN and timing, phase and
-frequency offsets. Pulses, trellis tables, S-curve slopes and loop gains come
+frequency offsets. Each channel and context draws its offsets, symbols and
+noise from a generator of its own, seeded from the test seed and a stream
+number that the test gives it, so that nothing the testbench does in time
+moves them. Pulses, trellis tables, S-curve slopes and loop gains come
 from ``scripts/gen_coefficients.py``, which writes the files in
 ``dv/tests/cases``.
 
@@ -84,6 +87,17 @@ noise only in quaternary 3RC     twelve 3RC channels with the loop file's       
                                  channel bit-exact, both builds
 acquisition target               40 seeded GMSK runs in each build, twelve       ``target-acquisition``
                                  channels per simulation, bit-exact
+quaternary acquisition           twelve 2RC or 3RC channels from a quarter of    ``test-top``
+                                 the symbol rate at 12 dB (seeds 4001 to
+                                 4012), lock job and BER per channel and the
+                                 lock-time distribution printed, every
+                                 channel bit-exact, both builds
+quaternary acquisition target    40 seeded runs per mode and build (4001 to      ``target-acquisition-quaternary``
+                                 4040), 38 required, misses printed; outside
+                                 the per-landing run
+quaternary fresh draws           ``ber_2rc_h14`` and ``ber_3rc_h12`` on test     ``quaternary-draws``
+                                 seeds 2, 3 and 4 in both builds; outside the
+                                 per-landing run
 solo-run comparison              the input accepted for each neighbour replayed  ``test-top``
                                  into a second instance with only that channel
                                  enabled, output compared beat for beat (TDATA,

@@ -41,9 +41,12 @@ channel) every four cycles.
   order during acquisition and first or second order in tracking.
 - Acquisition in four lock states (frequency acquisition, frequency
   refinement, timing and phase acquisition, tracking), judged on coherence
-  statistics that are biased only when the channel is locked.
-- Lock monitor with a single-pulse noncoherent TED, false-lock re-seed, and an
-  S-curve probe per channel.
+  statistics that are biased only when the channel is locked, with a
+  per-channel frequency gain schedule that steps the acquisition gain down
+  before the phase loop takes over.
+- Lock monitor with a single-pulse noncoherent TED whose window sum is judged
+  against a signed false-lock band, a re-seed from tracking only after a run
+  of false-lock windows, and an S-curve probe per channel.
 - Deficit-weighted job scheduler with admission control at 512 MS/s of input
   and 128 Msym/s of symbols.
 - APB register file with per-channel shadow registers applied between jobs.
@@ -63,6 +66,7 @@ correlation of the monitor reference after that.
 | `make lint elab test formal mutants coverage` | the per-landing checks (`.ci/run` runs them in three steps, the top-level harnesses first and the planted faults last, and prints the CPU total of its recipes) |
 | `make test-top` | the top-level tests of both builds (`TOP_TB_GROUPS` selects test groups) |
 | `make target-acquisition target-false-lock-rtl target-detection-loss target-scurves target-false-lock` | the measured targets, also run by `make test` |
+| `make target-acquisition-quaternary`, `make quaternary-draws`, `make formal-viterbi-16` | figure runs outside the per-landing run: quaternary acquisition from a quarter of the symbol rate (40 runs per mode and build), the quaternary BER tests on three fresh test seeds, and the metric-spread lemmas at 16 states |
 | `make coefficients` | regenerates the profile and loop files in `dv/tests/cases` |
 | `make synth` | full-size synthesis and timing on ASAP7 (`BUILD=noncoherent` for the other build, `make synth-unit UNIT=name` for one unit) |
 | `make pnr`, `make pnr-report` | the OpenROAD flow block by block from `syn/config.mk` and `syn/constraints.sdc`, and its report |
@@ -79,14 +83,14 @@ been measured, and checks that fail, are listed under known issues.
 
 | figure | result | target |
 |---|---|---|
-| unit tests | ingress 6, egress 4, scheduler 6, register file 9, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 26 in each build, model operators 401, coefficients and double-precision model 30 passing, with the 2 listed hold checks failing | `make test` |
+| unit tests | ingress 6, egress 4, scheduler 6, register file 10, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 30 in each build, model operators 594, coefficients and double-precision model 32, including `hold_3rc_nc` and `hold_2rc_nc` | `make test` |
 | acquisition, 40 seeded GMSK runs at Es/N0 10 dB from a quarter of the symbol rate, B_nu T_s = 5e-3 (38 required) | RTL: 40 of 40 in the coherent build and 40 of 40 in the noncoherent build, every channel bit-exact against the bit-true model. Double-precision model: 39 of 40 and 40 of 40 | `make target-acquisition`, `make unit-signal` |
 | acquisition and lock at the top level, both builds | `acquire_12db`, `acquire_8db`, four noise-only GMSK channels of 50,000 jobs each (200,000 in all) that never reach tracking and re-seed at most once per W + 9 jobs, twelve noise-only 3RC channels for 200,000 symbols each in four segments that never reach tracking, a frequency step and a coherent phase step reported as loss within 2 W + 9 jobs and re-acquired, acquisition from 0.5 times the symbol rate and no lock from 1.0, all passing with neighbours bit-exact | `make test-top` |
 | quaternary acquisition, 20 runs from 1e-3 cycles per symbol at 20 dB (double-precision model) | coherent 3RC 19 of 20 (19 required), noncoherent 3RC 18 of 20 (17 required), noncoherent 2RC 20 of 20 (19 required); noise-only 3RC never reaches tracking in either build | `make unit-signal` |
 | detection loss at BER 1e-4 (GMSK, two pulses, B_tau T_s = 1e-3, B_theta T_s = 1e-2) | 0.000 dB: Es/N0 9.305 dB for the RTL's bit-true model and for the double-precision model; an RTL segment of 143,264 symbols matches the bit-true model word for word (limit 0.3 dB) | `make target-detection-loss` |
 | open-loop S-curves on the RTL through the probe | TED, PED and FDD probe sums identical to the bit-true model, slopes and crossings within 0.005 % of the double-precision model (limit 5 %) | `make target-scurves` |
-| false lock, quaternary 3RC, B_tau T_s = 5e-3, Es/N0 12 dB (19 of 20 required) | bit-true model 20 of 20; RTL 20 of 20 in the coherent build, every run bit-exact; 18 of 20 in the noncoherent build (reported, not required) | `make target-false-lock`, `make target-false-lock-rtl` |
-| quaternary BER against the double-precision model on the same input, 10 and 12 dB | coherent 2RC 1.055e-2 and 1.383e-3 (double 1.058e-2 and 1.381e-3); coherent 3RC 4.81e-3 and 9.20e-4 (4.80e-3 and 9.23e-4); noncoherent 2RC 1.369e-2 and 2.31e-3 (1.334e-2 and 2.22e-3); noncoherent 3RC 6.03e-3 and 1.12e-3 (6.09e-3 and 1.07e-3), with one channel at 10 dB hung in both models and left out; every channel bit-exact | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`) |
+| false lock, quaternary 3RC, B_tau T_s = 5e-3, Es/N0 12 dB (19 of 20 required in each build) | bit-true model 20 of 20; RTL 20 of 20 in the coherent build, every run bit-exact; 18 of 20 in the noncoherent build (9105 no lock, 9117 late), a miss listed under known issues | `make target-false-lock`, `make target-false-lock-rtl` |
+| quaternary BER against the double-precision model on the same input, 10 and 12 dB, every channel counted | coherent 2RC 1.043e-2 and 1.459e-3 (double 1.049e-2 and 1.464e-3), with one channel at 10 dB outside tracking at the end in both models (a listed failure); coherent 3RC 5.05e-3 and 9.41e-4 (5.06e-3 and 9.26e-4); noncoherent 2RC 1.375e-2 and 2.10e-3 (1.390e-2 and 2.15e-3); noncoherent 3RC 6.28e-3 and 1.04e-3 (6.36e-3 and 9.96e-4); every channel bit-exact | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`) |
 | mode change, one channel through GMSK, 3RC, 2RC and GMSK beside eleven at 10 Msym/s | both builds: every mode reaches tracking with no decision error after lock, the eleven neighbours identical to their solo runs | `make test-top` (`mode_change`) |
 | isolation, twelve channels at 10 Msym/s with one reconfigured, one flooded or one fed noise | eleven neighbours identical beat for beat to their solo runs on the RTL in both builds; worst lag 3 jobs (allowance 5) and 35 decisions (allowance 71) | `make test-top` (`isolate_*`) |
 | 50 ksym/s channel beside eleven at 10 Msym/s | bit-exact in both builds; longest wait with credit 45 cycles (bound 116 coherent, 120 noncoherent), longest credit-limited wait 11,316 cycles (bound 11,356) | `make test-top` (`slow_channel`) |
@@ -95,12 +99,13 @@ been measured, and checks that fail, are listed under known issues.
 | timing slip at the Farrow base point, +-1,500 ppm and seven timing steps | SLIP_COUNT equal to the model, at least five slips in tracking at each offset, no decision error after any slip | `make test-top` (`timing_slip`) |
 | scheduler service bound | proved by 12-step induction at four channels | `make formal` (`formal-scheduler`) |
 | path-metric spread | proved by induction, one lemma per task, on every two- and four-state table with two or four branches that merges within two or four symbols and every eight-state table with two branches that merges within three, with 6-bit metrics and branch metrics free within +-3; cover tasks reach the bound; exact selection at full width by BMC at depth 5 on two states | `make formal` (`formal-viterbi`) |
+| path-metric spread at 16 states and full width, outside the per-landing run | per-state step lemmas (one ending state, any start states, 16 states, 4 branches, branch metrics within +-3276) by induction at depth 5 and best-state lemmas on 16 free metrics, for every table that merges in exactly 1 to 4 symbols: spread bound 2 x 3276 x K, every bound reached by a cover; 26 tasks, 389 s of CPU time in all, longest 73 s. The induction over symbols that joins the lemmas is argued in the proof file, not checked by a tool | `make formal-viterbi-16` |
 | ingress write queue | no word lost, duplicated or reordered, and at most 14 of 16 entries used, proved by induction at full size | `make formal` (`formal-ingress`) |
 | per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 23 min 47 s of wall time and 176 min of CPU time; 1,451,004 checks passed, 0 failed, with the 2 listed double-precision hold checks failing as known issues | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
 | planted faults | 28 of 30 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.80 % of lines, 98.34 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, RTL at the start of this sign-off (before the control fixes, the detector split and the output gating) | coherent build: 1,179,026 cells, 159,621.5 um2 including 15 macros, WNS +115.7 ps, no violating endpoint. Noncoherent build: 1,340,196 cells, 180,899.0 um2 including 19 macros, WNS +152.1 ps, no violating endpoint | `make synth`, `make synth BUILD=noncoherent` |
-| layout | 5 of 15 blocks pass at both corners with every net routed and no DRC violation; `pg_scheduler` meets timing at both corners but leaves two router DRC violations; the others did not finish or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
+| layout | 6 of 16 blocks pass at both corners with every net routed and no DRC violation; the others did not finish or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist (same RTL as the synthesis row): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | not run on the full-size netlist (see known issues). The shortened run (one GMSK channel, 140 symbols) passes on the RTL elaborated by Yosys, 3 of 3 beats equal to the bit-true model | `make gate-sim` |
 
@@ -134,12 +139,12 @@ run through their repeated sub-blocks. Slack is in ps.
 
 | block | run as | cells | DRC | WC setup, hold | BC setup, hold | result |
 |---|---|---|---|---|---|---|
-| `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 8,305 | 0 | 17.2, 26.5 | 352.7, 12.4 | pass |
+| `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 8,305 | 0 | 17.2, 26.5 | 352.7, 12.4 | pass on the RTL before the false-lock band and gain schedule registers |
 | `pg_bmu_project` | one of four in `pg_bmu` | 7,649 | 0 | 11.0, 40.4 | 596.7, 9.3 | pass |
-| `pg_vit_best` | whole, in `pg_viterbi` | 1,165 | 0 | 365.5, 44.9 | 779.4, 25.1 | pass on earlier RTL; a run on the present RTL was stopped in detailed routing for time |
+| `pg_vit_best` | whole, in `pg_viterbi` | 1,165 | 0 | 365.5, 44.9 | 779.4, 25.1 | pass on the present RTL (5 min, 1.3 GB) |
 | `pg_det_project` | one of ten in `pg_error_detectors` | 4,843 | 0 | 147.6, 41.2 | 945.5, 20.7 | pass on the present RTL (24 min, 2.1 GB) |
 | `pg_loop_gain` | one of four in `pg_loop_filters` | 3,846 | 0 | 103.2, 68.5 | 656.3, 37.3 | pass on the present RTL (19 min, 3.0 GB) |
-| `pg_scheduler` | whole | 19,185 | 2 | 191.5, 18.4 | 693.3, 12.2 | fail on the RTL before the reserve fix: timing met, two M5 spacing violations at the clock pin |
+| `pg_scheduler` | whole | 19,086 | 0 | 114.8, 26.9 | 665.5, 15.6 | pass with the clock pin on M6 (67 min, 7.4 GB), on the RTL before the channel configuration grew by 57 bits, which the scheduler leaves unused |
 | `pg_ingress_write_queue` | whole, in `pg_ingress` | | | | | not finished |
 | `pg_det_queue` | whole (8 entries of 486 bits) | | | | | not finished |
 | `pg_egress` | whole | 27,853 | | | | not finished |
@@ -162,17 +167,16 @@ without failing the per-landing run.
 
 | issue | reason |
 |---|---|
-| Noncoherent 3RC can stay at a timing false lock in the configuration of the quaternary BER test (`make unit-signal`, `hold_3rc_nc`, 11 of 12) | With the TED on pulses 0 to 2 the monitor sum at that false lock lies close to the false-lock threshold of 60 per symbol, so it is re-seeded only at times. Only the monitor can trigger a re-seed, so a channel that fails the coherence conditions at that point waits in state 3. The top-level run on other seeds passes |
-| Noncoherent 2RC loses a correctly locked channel at Es/N0 10 dB (`make unit-signal`, `hold_2rc_nc`: 1 hang-up, 2 re-seeds in 405 windows) | The monitor sum of a locked channel has a heavy tail that reaches the false-lock threshold, and a longer window or a higher threshold fails `lock_point_2rc_nc`, which passes 20 of 20 but on 93 of 100 tuning seeds. A signed false-lock comparison or no re-seed from tracking would separate them, and neither is built |
-| Quaternary lock at 10 dB depends on the offsets drawn | When a bench change shifted the random timing and phase offsets of `ber_2rc_h14`, two of six coherent 2RC channels at 10 dB ended outside tracking in both models, and one noncoherent 2RC channel at 12 dB false-locked in fixed point only, so its BER exceeded the bound. The committed draws pass |
-| Quaternary acquisition range is narrow (double-precision model) | The 3RC FDD runs at B_nu T_s = 2e-5, because its pattern noise (0.092 cycles per symbol at 5e-3) is far beyond the pull-in of the phase loop. Coherent 3RC acquires from up to 1e-2 cycles per symbol (72 of 80), noncoherent 3RC from up to 3e-3. Coherent 2RC locked 20 of 40 from a quarter of the symbol rate at 12 dB. Noncoherent 2RC acquires from up to 0.5 times the symbol rate at 20 dB and 0.25 at 12 dB, and at 10 dB its BER at lock (1.4e-2) is above the 1e-2 of the lock definition. The acquisition target is for GMSK and is met |
+| Coherent 2RC at 10 dB loses and regains lock several times in 36,000 symbols (`make test-top`, `coherent.ber_2rc_h14`, listed in `dv/known_issues.txt`) | Channels at 10 dB report three to six lock events, and channel 5 (stream 72005 of test seed 1) ends in state 1 in the RTL and in the double-precision model alike, with a normal bit error rate. At 10 dB coherent 2RC decides at a bit error rate of about 1e-2, at the limit of the lock definition, and its window of 256 symbols gives noisy coherence sums. The fresh draws of `make quaternary-draws` are given in the verification chapter |
+| Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol (coherent) and 3e-3 (noncoherent). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. Two attempts at tuning are recorded in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
-| Metric spread is proved at 2, 4 and 8 states with 6-bit metrics, not at 16 states or full width (`make formal`) | The abstraction keeps the margin of the full width (a spread of 30 against 2^5 as 32,760 against 2^15). Exact selection at full width is proved only on two states; on four states and four branches it timed out at 450 s. Both are asserted in every simulation |
+| Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
 | Full-size synthesis predates the control fixes, the detector split and the output gating (`make synth`) | Both builds met setup on the RTL of the start of sign-off. The changed units were synthesized alone on the present RTL (table above), and the whole design was not synthesized again |
-| Layout passes for 5 of 15 blocks (`make pnr-report`) | `pg_scheduler`, in its second attempt, meets setup and hold at both corners but the router leaves two M5 spacing violations between the clock pin and unused configuration pins one track away (its 7,790 pins fill three die edges). A pin placement that puts the clock on M6 is committed and not yet run, and the run predates the reserve fix. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish, and `pg_sample_fifo`, `pg_det_lock_stats`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, one line bank and the two-lane derotator were not run, because about 30,000 cells route in an hour here and the flows started at the beginning of the session stopped at the floorplan (a race in the flow's generated constraint files under a parallel make, now fixed). `pg_det_project` and `pg_loop_gain` pass on the present RTL, and the run of `pg_vit_best` on it was stopped in detailed routing for time. The whole design, the units above about 40,000 cells and the logic between units are covered only as the Layout section says |
+| Layout passes for 6 of 16 blocks (`make pnr-report`) | `pg_scheduler` passes with its clock pin on M6, and `pg_vit_best` passes on the present RTL. `pg_apb_channel` and `pg_scheduler` passed on the RTL before the channel configuration grew by the false-lock band and schedule fields (57 bits), which the scheduler leaves unused. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish, and `pg_sample_fifo`, `pg_det_lock_stats`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, one line bank and the two-lane derotator were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The whole design, the units above about 40,000 cells and the logic between units are covered only as the Layout section says |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim`) | The netlist simulates at about one cycle a second in Icarus on a loaded machine and the shortened run needs about 9,100 cycles, so it did not finish in the session. The compile takes 12.4 GB. It passed before on a netlist with seven of ten units at gate level |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
-| The top-level stimulus depends on the bench's cycle count | Eight idle cycles added to each commit changed the timing and phase offsets drawn for later channels of the same test. Every run still compares with the models on its own draws |
+| A carrier step after the frequency gain schedule that the tracking gain cannot pull in keeps the channel in frequency refinement (state 3) | State 3 has no transition back to state 0, so the channel waits there until a commit that starts a context or a soft reset. The same held before the schedule was added. Found in the review of the schedule |
+| The noncoherent build misses the false-lock target (`make target-false-lock-rtl`: 18 of 20, 19 required) | Runs 9105 (no lock) and 9117 (late) wait at a timing false lock in state 3, where the monitor sum of the target's receiver (TED on pulses 0 and 1) lies at 23 to 54 per symbol, below the locked sum of the BER-test receiver. An upper band edge low enough to catch it (22 per symbol) re-seeds locked channels of the BER-test receiver (145 of 200 tracking at 12 dB in the double-precision model), and without `c_phase` the noncoherent build has no second statistic. The coherent build meets the target |
 | `reset_neighbours` takes the start of each new context from `DROP_COUNT`, a value read from the design | The count of dropped samples places the context in the model. A fault that drops and counts one sample too many would move both together |
 | The CPU time of the per-landing run is close to its budget of 180 minutes and varies from run to run (`.ci/run`) | One run of the present flow took 176 minutes. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) the same flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
 | Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.80 % of lines and 98.34 % of branches against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
