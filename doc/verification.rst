@@ -284,11 +284,31 @@ and both are scored against the transmitted symbols from symbol 3,000 on, at
 the lag with the fewest errors.
 
 Over the channels of one Es/N0 point, the RTL may make at most 1.3 times the
-bit errors of the double-precision model plus 10. A channel whose bit error
-rate is above 5 % in either model is taken to have hung at a false timing
-or phase point. It is printed and left out of the sums, and at least half of
-the channels of each point must remain. The bound checks the fixed-point
-datapath against the reference and is not a performance target.
+bit errors of the double-precision model plus 10. Every channel is counted.
+A channel that never reaches tracking, is not in tracking at the end, or
+decides at a bit error rate above 5 % after symbol 3,000 in either model is
+reported as hung, and a hung channel fails the test. The error bound checks
+the fixed-point datapath against the reference and is not a performance
+target.
+
+``make quaternary-draws`` runs both tests in both builds on test seeds 2, 3
+and 4, whose offsets, symbols and noise differ from those of the per-landing
+runs (test seed 1). It ran once on the present RTL and loop files, every
+channel bit-exact against the bit-true model, with nine of twelve runs
+passing. The three failures are at 10 dB.
+
+===========================  ====  ===========================================
+run                          seed  result
+===========================  ====  ===========================================
+``coherent.ber_2rc_h14``     3     channel 3 (stream 72003) outside tracking at
+                                   the end in both models
+``noncoherent.ber_3rc_h12``  2     channel 2 (stream 73002) never in tracking in
+                                   the RTL and stuck in the double-precision
+                                   model, so the RTL errors exceed the bound
+``noncoherent.ber_3rc_h12``  3     channel 1 (stream 73001) stuck in the RTL
+                                   and not in the double-precision model, so
+                                   the RTL errors exceed the bound
+===========================  ====  ===========================================
 
 False lock on the RTL
 ---------------------
@@ -306,8 +326,7 @@ rounded up by at most that much.
 A run locks correctly under the rule of the bit-true target. Its last stretch
 in tracking starts by symbol 30,000 and lasts to symbol 36,000, and its bit
 error rate from the start of that stretch is below 1e-2 over at least 2,000
-bits. At least 19 of the 20 coherent runs must lock correctly. The
-noncoherent figure is reported only.
+bits. At least 19 of the 20 runs must lock correctly in each build.
 
 The seeds 9100 to 9119 are used for measurement only. The 3RC monitor
 settings of the loop file were tuned in the double-precision model on seeds

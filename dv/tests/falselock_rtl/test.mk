@@ -10,7 +10,7 @@ TOP_TB_PLAIN_TESTS += false_lock_rtl_%
 
 .PHONY: target-false-lock-rtl
 
-# simulations of ten channels each; the coherent figure is the criterion, the noncoherent one is reported
+# simulations of ten channels each; both builds need 19 of 20
 target-false-lock-rtl: $(FALSELOCK_RTL_LOGS)
 	@failed=0; \
 	for run in $(FALSELOCK_RTL_RUNS); do \
@@ -30,14 +30,12 @@ target-false-lock-rtl: $(FALSELOCK_RTL_LOGS)
 		done; \
 		if [ $$runs -ne 20 ]; then \
 			echo "FAIL $$build.false_lock_rtl (a simulation left no lock figure)"; failed=$$((failed + 1)); \
-		elif [ $$build = noncoherent ]; then \
-			echo "noncoherent.false_lock_rtl $$good of 20 runs locked correctly (reported, not a criterion)"; \
 		elif [ $$good -ge $(FALSELOCK_RTL_NEEDED) ]; then \
-			echo "PASS coherent.false_lock_rtl $$good of 20 runs locked correctly (need $(FALSELOCK_RTL_NEEDED))"; \
-		elif grep -q "^top.coherent.false_lock_rtl " $(KNOWN_ISSUES); then \
-			echo "FAIL coherent.false_lock_rtl $$good of 20 runs locked correctly (need $(FALSELOCK_RTL_NEEDED), known issue)"; \
+			echo "PASS $$build.false_lock_rtl $$good of 20 runs locked correctly (need $(FALSELOCK_RTL_NEEDED))"; \
+		elif grep -q "^top.$$build.false_lock_rtl " $(KNOWN_ISSUES); then \
+			echo "FAIL $$build.false_lock_rtl $$good of 20 runs locked correctly (need $(FALSELOCK_RTL_NEEDED), known issue)"; \
 		else \
-			echo "FAIL coherent.false_lock_rtl $$good of 20 runs locked correctly (need $(FALSELOCK_RTL_NEEDED))"; \
+			echo "FAIL $$build.false_lock_rtl $$good of 20 runs locked correctly (need $(FALSELOCK_RTL_NEEDED))"; \
 			failed=$$((failed + 1)); \
 		fi; \
 	done; \
