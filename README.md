@@ -148,7 +148,8 @@ run through their repeated sub-blocks. Slack is in ps.
 | `pg_ingress_write_queue` | whole, in `pg_ingress` | | | | | not finished |
 | `pg_det_queue` | whole (8 entries of 486 bits) | | | | | not finished |
 | `pg_egress` | whole | 27,853 | | | | not finished |
-| `pg_sample_fifo`, `pg_det_lock_stats`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
+| `pg_det_lock_stats` | whole (`Y_W` 19, `SUM_W` 22) | | | | | fail in its first attempt: stopped by its 10 GB address-space cap in detailed routing after 38 min (9.5 GB resident) |
+| `pg_sample_fifo`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
 
 What no block covers, so that its layout timing is unchecked: the top-level
 logic of every unit (for example 47,166 cells around the projections of
@@ -172,7 +173,7 @@ without failing the per-landing run.
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
 | Full-size synthesis predates the control fixes, the detector split and the output gating (`make synth`) | Both builds met setup on the RTL of the start of sign-off. The changed units were synthesized alone on the present RTL (table above), and the whole design was not synthesized again |
-| Layout passes for 6 of 16 blocks (`make pnr-report`) | `pg_scheduler` passes with its clock pin on M6, and `pg_vit_best` passes on the present RTL. `pg_apb_channel` and `pg_scheduler` passed on the RTL before the channel configuration grew by the false-lock band and schedule fields (57 bits), which the scheduler leaves unused. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish, and `pg_sample_fifo`, `pg_det_lock_stats`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, one line bank and the two-lane derotator were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The whole design, the units above about 40,000 cells and the logic between units are covered only as the Layout section says |
+| Layout passes for 6 of 16 blocks (`make pnr-report`) | `pg_scheduler` passes with its clock pin on M6, and `pg_vit_best` passes on the present RTL. `pg_apb_channel` and `pg_scheduler` passed on the RTL before the channel configuration grew by the false-lock band and schedule fields (57 bits), which the scheduler leaves unused. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. The first attempt at `pg_det_lock_stats` stopped at its 10 GB memory cap in detailed routing. `pg_sample_fifo`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, one line bank and the two-lane derotator were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The whole design, the units above about 40,000 cells and the logic between units are covered only as the Layout section says |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim`) | The netlist simulates at about one cycle a second in Icarus on a loaded machine and the shortened run needs about 9,100 cycles, so it did not finish in the session. The compile takes 12.4 GB. It passed before on a netlist with seven of ten units at gate level |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | A carrier step after the frequency gain schedule that the tracking gain cannot pull in keeps the channel in frequency refinement (state 3) | State 3 has no transition back to state 0, so the channel waits there until a commit that starts a context or a soft reset. The same held before the schedule was added. Found in the review of the schedule |
