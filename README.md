@@ -169,7 +169,7 @@ without failing the per-landing run.
 | issue | reason |
 |---|---|
 | Quaternary lock at 10 dB fails on some draws (`make test-top` `coherent.ber_2rc_h14`, listed in `dv/known_issues.txt`; `make quaternary-draws`, 9 of 12 runs pass) | Coherent 2RC at 10 dB loses and regains lock several times in 36,000 symbols (three to six lock events per channel), and channel 5 of test seed 1 (stream 72005) ends in state 1 in the RTL and the double-precision model alike, with a normal bit error rate. On fresh test seeds, coherent 2RC seed 3 leaves stream 72003 outside tracking at the end in both models, and noncoherent 3RC seeds 2 and 3 leave one channel stuck at a false point (streams 73002 and 73001), the second in the RTL only. At 10 dB coherent 2RC decides at a bit error rate of about 1e-2, the limit of the lock definition, and every channel is bit-exact against the bit-true model |
-| Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol (coherent) and 3e-3 (noncoherent). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. Two attempts at tuning are recorded in the datapath specification, and the 4,000 symbols stay |
+| Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol (coherent) and 3e-3 (noncoherent). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
 | Full-size synthesis predates the control fixes, the detector split and the output gating (`make synth`) | Both builds met setup on the RTL of the start of sign-off. The changed units were synthesized alone on the present RTL (table above), and the whole design was not synthesized again |
