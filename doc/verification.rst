@@ -511,8 +511,11 @@ of every process that the line waited for) and the wall time of the line to
 the file. ``.ci/run`` sets it and prints the CPU total of the lines of its
 three makes. One run of ``.ci/run`` on a clean clone with an empty ``HOME``
 (``env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run``) on the eight-core
-machine, with no other work beside it, took 23 minutes 47 seconds of wall
-time and 176 minutes of CPU time, against a budget of 30 and 180 minutes.
+machine, with no other work beside it, took 30 minutes 15 seconds of wall
+time and 118 minutes of CPU time, against a budget of 30 and 180 minutes. A
+run of nearly the same tree just before it took 14 minutes 54 seconds and
+110 minutes, and an earlier run of the flow 23 minutes 47 seconds and 176
+minutes.
 The flow before these changes took 47.5 minutes and 280 minutes. The CPU
 time of one commit varies from run to run on this machine. The flow with
 only the first three long tests on the plain harness gave 172 and 197
