@@ -177,6 +177,8 @@ without failing the per-landing run.
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim`) | The netlist simulates at about one cycle a second in Icarus on a loaded machine and the shortened run needs about 9,100 cycles, so it did not finish in the session. The compile takes 12.4 GB. It passed before on a netlist with seven of ten units at gate level |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | A carrier step after the frequency gain schedule that the tracking gain cannot pull in keeps the channel in frequency refinement (state 3) | State 3 has no transition back to state 0, so the channel waits there until a commit that starts a context or a soft reset. The same held before the schedule was added. Found in the review of the schedule |
+| A locked channel that loses lock on one window with a low `c_ref` runs the whole frequency gain schedule again | Every transition into state 0 restarts the schedule from the acquisition gain, so with a schedule (coherent 2RC) one false loss costs the schedule and the windows of states 3 and 1 before the next lock. Found in the review of the schedule |
+| The random scenarios of the loops bench rarely hold a false-lock run in tracking (`make unit-loops`) | Only the directed `reseed_run` scenario drives a run of false-lock windows below `R` in tracking, and the random scenarios give one to four losses per seed in the coherent build |
 | The noncoherent build misses the false-lock target (`make target-false-lock-rtl`: 18 of 20, 19 required) | Runs 9105 (no lock) and 9117 (late) wait at a timing false lock in state 3, where the monitor sum of the target's receiver (TED on pulses 0 and 1) lies at 23 to 54 per symbol, below the locked sum of the BER-test receiver. An upper band edge low enough to catch it (22 per symbol) re-seeds locked channels of the BER-test receiver (145 of 200 tracking at 12 dB in the double-precision model), and without `c_phase` the noncoherent build has no second statistic. The coherent build meets the target |
 | `reset_neighbours` takes the start of each new context from `DROP_COUNT`, a value read from the design | The count of dropped samples places the context in the model. A fault that drops and counts one sample too many would move both together |
 | The run time of the per-landing run varies from run to run and reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 30 minutes 15 seconds of wall time and 118 minutes of CPU time, and a run of nearly the same tree before it 14 minutes 54 seconds and 110 minutes. An earlier run of the flow took 176 minutes of CPU time. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) the same flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
