@@ -165,7 +165,7 @@ quaternary modes                 2RC h = 1/4 and 3RC h = 1/2 with every pulse,  
 false lock on the RTL            the twenty 3RC runs of ``target-false-lock``    ``target-false-lock-rtl``
                                  with the loop file's monitor settings, ten
                                  channels per simulation, both builds
-planted faults                   thirty one-line faults                           ``mutants``
+planted faults                   36 one-line faults                               ``mutants``
 ===============================  ==============================================  ===================
 
 Checks that fail and are known issues are listed in ``dv/known_issues.txt``.
@@ -337,13 +337,47 @@ chosen on 160 separate tuning runs, whose seeds are not recorded in the tree.
 Planted faults
 --------------
 
-``dv/mutants/table.tsv`` holds thirty one-line faults drawn once by
-``scripts/mutants.py`` from the RTL with ``shuf``, half in control logic,
-each with its old text, new text and the unit test that must catch it. They
-are deliberate test bugs. Each is applied to a copy of the committed tree
-under ``build/mutants`` and never to the product. A surviving fault needs a
-new test or an equivalence argument, and ``dv/mutants/waivers.tsv`` holds the
-two waived ones with their reasons.
+``dv/mutants/table.tsv`` holds 36 one-line faults, each with its old text,
+new text and the unit test that must catch it. They are deliberate test bugs.
+Each is applied to a copy of the committed tree under ``build/mutants`` and
+never to the product. A surviving fault needs a new test or an equivalence
+argument, and ``dv/mutants/waivers.tsv`` holds the two waived ones with their
+reasons.
+
+The faults were drawn by ``scripts/mutants.py`` with ``shuf`` in two draws,
+half of each in control logic. Faults 1 to 30 were drawn once from every RTL
+file that has a unit test. Faults 31 to 36 were drawn later, and only from
+the lines that the signed false-lock band, the tracking re-seed run and the
+frequency gain schedule added to or changed in ``rtl/pg_lock_monitor.sv``,
+``rtl/pg_loop_filters.sv`` and ``rtl/pg_apb_channel.sv`` (commit f073421),
+with seed 20261221::
+
+   python3 scripts/mutants.py draw --count 6 --seed 20261221 --commit f073421 \
+       --files rtl/pg_lock_monitor.sv,rtl/pg_loop_filters.sv,rtl/pg_apb_channel.sv
+
+``--commit`` keeps the lines that ``git blame`` of the committed tree still
+gives to that commit, and ``--files`` limits the draw to the files named.
+Lines already in the table are never drawn again. Of the lines kept, 26 hold
+an operator of the script (12 control, 14 data). None of them is in the
+register channel, because its only new line with such an operator is the
+shadow write enable, which begins with ``end else if`` and is skipped like
+every line that begins with ``end``. All six faults therefore fall to
+``unit-loops``, and all six are killed:
+
+==  ==========================  ================  ============================================
+id  line                        change            caught by
+==  ==========================  ================  ============================================
+31  ``pg_loop_filters.sv:183``  ``+`` to ``-``    checker ``freq_gain_of_lock_state_and_step``
+32  ``pg_lock_monitor.sv:407``  ``<`` to ``<=``   bench reference in the ``fall_back`` test
+33  ``pg_lock_monitor.sv:510``  ``+`` to ``-``    checker ``tracking_reseeds_after_run``
+34  ``pg_lock_monitor.sv:410``  ``>`` to ``>=``   bench reference in the ``false_band`` test
+35  ``pg_lock_monitor.sv:547``  ``&&`` to ``||``  checker ``reseed_only_on_false_lock``
+36  ``pg_lock_monitor.sv:293``  ``<`` to ``<=``   checker ``step_within_schedule``
+==  ==========================  ================  ============================================
+
+With the cache of a prior ``unit-loops`` run, the six took 92 s of CPU time
+together in ``scripts/mutants.py run --ids 31,32,33,34,35,36 --jobs 2``
+(11 s to 28 s each), which is what they add to ``make mutants``.
 
 Per-landing run
 ---------------

@@ -74,11 +74,13 @@ def rtl_files():
     return sorted(p for p in listed if unit_test(p))
 
 
-def candidates():
+def candidates(paths=None, lines=None):
     rows = []
-    for path in rtl_files():
+    for path in paths or rtl_files():
         with open(path) as handle:
             for number, text in enumerate(handle, start=1):
+                if lines is not None and (path, number) not in lines:
+                    continue
                 if SKIP_LINE.match(text) or not text.strip():
                     continue
                 code = text.split("//")[0]
@@ -87,6 +89,22 @@ def candidates():
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
                 rows.append((path, number, kind, text.rstrip("\n")))
     return rows
+
+
+# lines of the committed tree that still come from the given commit, found by blame so that
+# later edits elsewhere in a file do not shift them
+def commit_lines(commit, paths):
+    full = subprocess.run(["git", "rev-parse", commit], check=True, capture_output=True,
+                          text=True).stdout.strip()
+    lines = set()
+    for path in paths:
+        blame = subprocess.run(["git", "blame", "--porcelain", "HEAD", "--", path], check=True,
+                               capture_output=True, text=True).stdout
+        for entry in blame.splitlines():
+            match = re.match(r"([0-9a-f]{40}) \d+ (\d+)", entry)
+            if match and match.group(1) == full:
+                lines.add((path, int(match.group(2))))
+    return lines
 
 
 def shuffled(lines, seed):
@@ -138,7 +156,12 @@ def write_table(path, rows):
 def draw(arguments):
     rows = read_table(arguments.table)
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    paths = arguments.files.split(",") if arguments.files else None
+    if paths and any(unit_test(path) is None for path in paths):
+        print("a file without a unit test was given")
+        return 1
+    lines = commit_lines(arguments.commit, paths or rtl_files()) if arguments.commit else None
+    pool = [c for c in candidates(paths, lines) if (c[0], str(c[1])) not in taken]
     wanted = {"control": arguments.count // 2, "data": arguments.count - arguments.count // 2}
     keys = [f"{path}:{number}" for path, number, _, _ in pool]
     order = shuffled(keys, arguments.seed)
@@ -159,6 +182,11 @@ def draw(arguments):
             break
     write_table(arguments.table, rows)
     print(f"{len(rows)} rows in {arguments.table}")
+    if any(wanted.values()):
+        print(f"too few candidate lines: {wanted['control']} control and {wanted['data']} data "
+              f"faults not drawn")
+        return 1
+    return 0
 
 
 # the tracked files a unit bench reads, besides its own folder
@@ -263,6 +291,8 @@ def run(arguments):
     rows = read_table(arguments.table)
     if arguments.tests:
         rows = [row for row in rows if row["test"] in arguments.tests.split(",")]
+    if arguments.ids:
+        rows = [row for row in rows if row["id"] in arguments.ids.split(",")]
     root = os.getcwd()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
@@ -296,16 +326,18 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=20261220)
+    draw_parser.add_argument("--commit", default="")
+    draw_parser.add_argument("--files", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--tests", default="")
+    run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--cpu-limit", type=int, default=600)
     run_parser.add_argument("--wall-limit", type=int, default=3600)
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()))
     run_parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     arguments = parser.parse_args()
     if arguments.command == "draw":
-        draw(arguments)
-        return 0
+        return draw(arguments)
     return run(arguments)
 
 

@@ -102,7 +102,7 @@ been measured, and checks that fail, are listed under known issues.
 | path-metric spread at 16 states and full width, outside the per-landing run | per-state step lemmas (one ending state, any start states, 16 states, 4 branches, branch metrics within +-3276) by induction at depth 5 and best-state lemmas on 16 free metrics, for every table that merges in exactly 1 to 4 symbols: spread bound 2 x 3276 x K, every bound reached by a cover; 26 tasks, 389 s of CPU time in all, longest 73 s. The induction over symbols that joins the lemmas is argued in the proof file, not checked by a tool | `make formal-viterbi-16` |
 | ingress write queue | no word lost, duplicated or reordered, and at most 14 of 16 entries used, proved by induction at full size | `make formal` (`formal-ingress`) |
 | per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 30 min 15 s of wall time and 118 min of CPU time; 1,451,211 checks passed, 0 failed, with the listed `coherent.ber_2rc_h14` and noncoherent false-lock figure failing as known issues. A run of the same tree with a stale coverage exclusion, which failed only in the coverage report, took 14 min 54 s and 110 min | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
-| planted faults | 28 of 30 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy | `make mutants`, `make formal` (`mutants-equivalence`) |
+| planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.80 % of lines, 98.34 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, RTL at the start of this sign-off (before the control fixes, the detector split and the output gating) | coherent build: 1,179,026 cells, 159,621.5 um2 including 15 macros, WNS +115.7 ps, no violating endpoint. Noncoherent build: 1,340,196 cells, 180,899.0 um2 including 19 macros, WNS +152.1 ps, no violating endpoint | `make synth`, `make synth BUILD=noncoherent` |
 | layout | 6 of 16 blocks pass at both corners with every net routed and no DRC violation; the others did not finish or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
