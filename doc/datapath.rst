@@ -369,10 +369,11 @@ in frequency acquisition. The monitor keeps four window sums ``Sr, St, Sc,
 Sm`` of ``c_ref``, ``e_ted``, ``c_phase`` and ``e_mon`` (40 bits,
 saturating), a window count, a hold-off count, the schedule step ``k``
 (3 bits), the step count (37 bits, the jobs counted in the present step)
-and the false-lock run ``r`` (2 bits). When a context starts, the hold-off
-is 9 and the sums, the counts, ``k`` and ``r`` are zero. Any commit that
-takes effect without starting a context sets the hold-off to 9 and clears
-the sums, the window count and ``r``. It keeps the lock state and the step
+the false-lock run ``r`` (2 bits) and the refinement run ``q`` (4 bits).
+When a context starts, the hold-off is 9 and the sums, the counts, ``k``,
+``r`` and ``q`` are zero. Any commit that takes effect without starting a
+context sets the hold-off to 9 and clears the sums, the window count, ``r``
+and ``q``. It keeps the lock state and the step
 count, and it keeps ``k`` limited to the new ``steps``
 (``k = min(k, steps)``).
 
@@ -436,12 +437,15 @@ shows false lock.
 
 The first row of the following table that matches the state and the
 conditions decides the result. ``R`` is ``reseed_windows`` (``LOCK_WINDOW``
-bits 17:16), read as 1 when it is 0.
+bits 17:16), read as 1 when it is 0. ``Q`` is ``refine_windows``
+(``LOCK_WINDOW`` bits 23:20), and the row that uses it applies only when it
+is not 0.
 
 =========  ========================================  =========================
 state      condition                                 result
 =========  ========================================  =========================
 0          schedule complete                         state 3
+3          not frequency good and ``q + 1 >= Q``     state 0
 3          false lock                                re-seed, state 3
 3          frequency good                            state 1
 1          false lock                                re-seed, state 1
@@ -462,7 +466,9 @@ monitor sum leaves the band in a rare window does not. Every other judged
 window sets ``r`` to zero. ``R`` applies in tracking only. In states 3 and
 1 the channel has not passed the lock conditions yet, a false-lock window
 there most likely comes from a timing false lock, and a re-seed costs only a
-pull-in. A transition from state 1 or 2 into state 0 clears ``k`` and the
+pull-in. A window judged in state 3 that leaves the channel in state 3
+sets ``q`` to ``min(15, q + 1)``, and every other judged window sets ``q`` to
+zero. A transition from state 1, 2 or 3 into state 0 clears ``k`` and the
 step count, so a channel that falls back to frequency acquisition runs the
 whole schedule again from the acquisition gain.
 
@@ -472,9 +478,13 @@ the estimate again before it is held. State 0 lasts until the first window
 end at which the schedule is complete, and it never re-seeds, because its
 windows run the FDD at the acquisition gains and their TED sums carry
 little information. With ``FREQ_SCHEDULE`` zero it lasts exactly one
-window. State 3 lasts until a window is frequency good, so a carrier step
-after the schedule that the tracking gain cannot pull in keeps the channel
-in state 3 until a commit that starts a context or a soft reset. No
+window. State 3 lasts until a window is frequency good or, when ``Q`` is
+not 0, for at most ``Q`` windows in a row. A channel whose FDD cannot pull
+the carrier in at its tracking gain (a carrier step after the schedule, or
+an acquisition that left the word outside the range of the tracking gain)
+then returns to state 0 and acquires the frequency again from the
+acquisition gain. With ``Q`` at 0 such a channel stays in state 3 until a
+commit that starts a context or a soft reset, so the loop files set it. No
 window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
 decisions and hence on the carrier phase, which no loop tracks in that state.
 A re-seed adds the
@@ -506,7 +516,7 @@ it has added ``probe_length`` errors. While it runs, the monitor is frozen
 selected loop makes no update. A probe that does not select the FDD leaves
 the frequency loop running at the gain of its present step, so that step
 lasts longer by the length of the probe. A probe starts with a commit,
-which clears ``r``. When it completes, the sum is held for software, the probe-done
+which clears ``r`` and ``q``. When it completes, the sum is held for software, the probe-done
 event is raised and the loops and monitor resume.
 
 Loop filters

@@ -157,7 +157,9 @@ offset    name                  access  reset       description
 0x2C      ``GAIN_PHINT_TRK``    RW      0           integral phase gain
 0x30      ``LOCK_WINDOW``       RW      64          bits 15:0 window length,
                                                     symbols, bits 17:16
-                                                    ``reseed_windows``
+                                                    ``reseed_windows``,
+                                                    bits 23:20
+                                                    ``refine_windows``
 0x34      ``FREQ_THRESHOLD``    RW      0x7FFFFFFF  reference coherence sum
                                                     at or above it is
                                                     frequency good, signed
@@ -223,7 +225,11 @@ Gain registers hold the mantissa in bits 15:0 and the shift in bits 20:16.
 
 ``LOCK_WINDOW`` bits 17:16 give ``reseed_windows``, the number of windows
 in a row that must show false lock before a channel in tracking is
-re-seeded. Zero is read as one. Its other bits read as zero.
+re-seeded. The monitor uses one for a field of zero, and the field reads
+back as written. Bits 23:20 give ``refine_windows``, the most windows in a
+row that a channel stays in frequency refinement (lock state 3) before it
+returns to frequency acquisition. Zero sets no limit. The other bits of
+``LOCK_WINDOW`` read as zero.
 
 ``FREQ_SCHEDULE`` fields (see the lock monitor in the datapath
 specification):
