@@ -368,7 +368,7 @@ refinement (3), timing and phase acquisition (1) and tracking (2). It starts
 in frequency acquisition. The monitor keeps four window sums ``Sr, St, Sc,
 Sm`` of ``c_ref``, ``e_ted``, ``c_phase`` and ``e_mon`` (40 bits,
 saturating), a window count, a hold-off count, the schedule step ``k``
-(3 bits), the step count (37 bits, the jobs counted in the present step)
+(3 bits), the step count (37 bits, the jobs counted in the present step),
 the false-lock run ``r`` (2 bits) and the refinement run ``q`` (4 bits).
 When a context starts, the hold-off is 9 and the sums, the counts, ``k``,
 ``r`` and ``q`` are zero. Any commit that takes effect without starting a
@@ -438,19 +438,21 @@ shows false lock.
 The first row of the following table that matches the state and the
 conditions decides the result. ``R`` is ``reseed_windows`` (``LOCK_WINDOW``
 bits 17:16), read as 1 when it is 0. ``Q`` is ``refine_windows``
-(``LOCK_WINDOW`` bits 23:20), and the row that uses it applies only when it
-is not 0.
+(``LOCK_WINDOW`` bits 23:20), and the two rows that use it apply only when
+it is not 0. The conditions read ``r`` and ``q`` as they were before the
+window.
 
 =========  ========================================  =========================
 state      condition                                 result
 =========  ========================================  =========================
 0          schedule complete                         state 3
-3          not frequency good and ``q + 1 >= Q``     state 0
+3          ``q >= Q - 1``                            re-seed, state 0
 3          false lock                                re-seed, state 3
 3          frequency good                            state 1
 1          false lock                                re-seed, state 1
 1          not frequency good                        state 0
 1          timing good and phase good                state 2, lock event
+1          ``q >= Q - 1``                            re-seed, state 0
 1          not phase good                            state 3
 2          false lock and ``r + 1 >= R``             re-seed, loss event,
                                                      state 1
@@ -466,11 +468,13 @@ monitor sum leaves the band in a rare window does not. Every other judged
 window sets ``r`` to zero. ``R`` applies in tracking only. In states 3 and
 1 the channel has not passed the lock conditions yet, a false-lock window
 there most likely comes from a timing false lock, and a re-seed costs only a
-pull-in. A window judged in state 3 that leaves the channel in state 3
-sets ``q`` to ``min(15, q + 1)``, and every other judged window sets ``q`` to
-zero. A transition from state 1, 2 or 3 into state 0 clears ``k`` and the
-step count, so a channel that falls back to frequency acquisition runs the
-whole schedule again from the acquisition gain.
+pull-in. A window judged in state 3 or 1 that leaves the channel in state
+3 or 1 sets ``q`` to ``min(15, q + 1)``, and every other judged window sets
+``q`` to zero, so ``q`` counts the windows since the channel left state 0,
+including those in which it passed between states 3 and 1. A transition
+from state 1, 2 or 3 into state 0 clears ``k`` and the step count, so a
+channel that falls back to frequency acquisition runs the whole schedule
+again from the acquisition gain. It keeps the frequency word.
 
 A channel in state 1
 whose phase loop has not pulled in returns to state 3, so the FDD refines
@@ -478,13 +482,20 @@ the estimate again before it is held. State 0 lasts until the first window
 end at which the schedule is complete, and it never re-seeds, because its
 windows run the FDD at the acquisition gains and their TED sums carry
 little information. With ``FREQ_SCHEDULE`` zero it lasts exactly one
-window. State 3 lasts until a window is frequency good or, when ``Q`` is
-not 0, for at most ``Q`` windows in a row. A channel whose FDD cannot pull
-the carrier in at its tracking gain (a carrier step after the schedule, or
-an acquisition that left the word outside the range of the tracking gain)
-then returns to state 0 and acquires the frequency again from the
-acquisition gain. With ``Q`` at 0 such a channel stays in state 3 until a
-commit that starts a context or a soft reset, so the loop files set it. No
+window. With ``Q`` not 0, a channel that has not locked within ``Q``
+judged windows after leaving state 0 is re-seeded and returns to state 0.
+This ends the waits of states 3 and 1: a carrier step after the schedule
+that the tracking gain cannot pull in, an acquisition that left the word
+outside the range of the tracking gain, and a timing false lock whose
+monitor sum stays inside the band. The re-seed moves the timing off such a
+false point, because the timing loop keeps its acquisition gain in state 0,
+and it counts a false lock and raises the false-lock event like every
+re-seed, which is how software sees the fall-back. Q windows take at most
+``Q (W + 9)`` jobs. ``Q W`` must exceed the longest stay in states 3 and 1
+of a channel that locks normally, or a channel that could lock cycles
+through state 0 instead, and the loop files set it so (see Loop settings).
+With ``Q`` at 0 such a channel can wait in state 3 or 1 until a commit that
+starts a context or a soft reset. No
 window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
 decisions and hence on the carrier phase, which no loop tracks in that state.
 A re-seed adds the

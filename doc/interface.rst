@@ -226,9 +226,10 @@ Gain registers hold the mantissa in bits 15:0 and the shift in bits 20:16.
 ``LOCK_WINDOW`` bits 17:16 give ``reseed_windows``, the number of windows
 in a row that must show false lock before a channel in tracking is
 re-seeded. The monitor uses one for a field of zero, and the field reads
-back as written. Bits 23:20 give ``refine_windows``, the most windows in a
-row that a channel stays in frequency refinement (lock state 3) before it
-returns to frequency acquisition. Zero sets no limit. The other bits of
+back as written. Bits 23:20 give ``refine_windows``, the most judged windows
+that a channel spends in lock states 3 and 1 after frequency acquisition
+before it is re-seeded and returns to frequency acquisition (lock state 0).
+Zero sets no limit. The other bits of
 ``LOCK_WINDOW`` read as zero.
 
 ``FREQ_SCHEDULE`` fields (see the lock monitor in the datapath
