@@ -1,32 +1,37 @@
 module pg_farrow
   import pg_pkg::*;
 #(
-    parameter int unsigned LANES    = 4,
-    parameter int unsigned GROUP_W  = 2,
-    parameter int unsigned WINDOW_W = 4,
-    parameter int unsigned COUNT_W  = 4
+    parameter int unsigned LANES        = 4,
+    parameter int unsigned GROUP_W      = 2,
+    parameter int unsigned WINDOW_W     = 4,
+    parameter int unsigned COUNT_W      = 4,
+    parameter int unsigned OUTPUTS      = FARROW_OUTPUTS,
+    parameter int unsigned READ_SAMPLES = FIFO_READ_SAMPLES,
+    parameter int unsigned JOB_SAMPLES  = JOB_MAX_SAMPLES,
+    parameter int unsigned CHANNELS     = NUM_CHANNELS,
+    parameter int unsigned JOB_SLOTS    = 4
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         front_farrow_valid,
-    input  job_t                                         front_farrow_job,
-    input  logic    [FARROW_OUTPUTS-1:0][  WINDOW_W-1:0] front_farrow_window,
-    input  logic    [FARROW_OUTPUTS-1:0][POS_FRAC_W-1:0] front_farrow_mu,
-    input  logic    [       COUNT_W-1:0]                 front_farrow_count,
-    input  logic                                         nco_farrow_valid,
-    input  logic    [       GROUP_W-1:0]                 nco_farrow_group,
-    input  sample_t [         LANES-1:0]                 nco_farrow_samples,
-    output logic                                         front_mf_valid,
-    output job_t                                         front_mf_job,
-    output sample_t [FARROW_OUTPUTS-1:0]                 front_mf_samples
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  front_farrow_valid,
+    input  job_t                                  front_farrow_job,
+    input  logic    [OUTPUTS-1:0][  WINDOW_W-1:0] front_farrow_window,
+    input  logic    [OUTPUTS-1:0][POS_FRAC_W-1:0] front_farrow_mu,
+    input  logic    [COUNT_W-1:0]                 front_farrow_count,
+    input  logic                                  nco_farrow_valid,
+    input  logic    [GROUP_W-1:0]                 nco_farrow_group,
+    input  sample_t [  LANES-1:0]                 nco_farrow_samples,
+    output logic                                  front_mf_valid,
+    output job_t                                  front_mf_job,
+    output sample_t [OUTPUTS-1:0]                 front_mf_samples
 );
 
   localparam int unsigned HISTORY = 4;
-  localparam int unsigned NEW_SAMPLES = LANES * (FIFO_READ_SAMPLES / LANES - 1);
-  localparam int unsigned LINE_SAMPLES = HISTORY + JOB_MAX_SAMPLES;
-  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(FIFO_READ_SAMPLES / LANES - 1);
-  localparam int unsigned OUTPUT_W = $clog2(FARROW_OUTPUTS);
-  localparam int unsigned JOB_SLOTS = 4;
+  localparam int unsigned NEW_SAMPLES = LANES * (READ_SAMPLES / LANES - 1);
+  localparam int unsigned LINE_SAMPLES = HISTORY + JOB_SAMPLES;
+  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(READ_SAMPLES / LANES - 1);
+  localparam int unsigned OUTPUT_W = $clog2(OUTPUTS);
+  localparam int unsigned CHANNEL_INDEX_W = $clog2(CHANNELS);
   localparam int unsigned JOB_SLOT_W = $clog2(JOB_SLOTS);
   localparam int unsigned D_W = 20;
   localparam int unsigned H_W = 22;
@@ -64,12 +69,12 @@ module pg_farrow
   } window_t;
 
   // per-channel history, the last four derotated samples of the previous job
-  sample_t [NUM_CHANNELS-1:0][HISTORY-1:0] channel_history;
+  sample_t [CHANNELS-1:0][HISTORY-1:0] channel_history;
 
   // sample line of the job being derotated
   job_t line_job;
-  logic [FARROW_OUTPUTS-1:0][WINDOW_W-1:0] line_window;
-  logic [FARROW_OUTPUTS-1:0][POS_FRAC_W-1:0] line_mu;
+  logic [OUTPUTS-1:0][WINDOW_W-1:0] line_window;
+  logic [OUTPUTS-1:0][POS_FRAC_W-1:0] line_mu;
   logic [COUNT_W-1:0] line_count;
   sample_t [HISTORY-1:0] line_history;
   sample_t [NEW_SAMPLES-1:0] line_new;
@@ -77,9 +82,9 @@ module pg_farrow
   logic line_capture;
 
   // window sequencer
-  window_t [FARROW_OUTPUTS-1:0] window_q;
+  window_t [OUTPUTS-1:0] window_q;
   window_t window_s1;
-  logic [FARROW_OUTPUTS-1:0][POS_FRAC_W-1:0] window_mu;
+  logic [OUTPUTS-1:0][POS_FRAC_W-1:0] window_mu;
   logic sequence_active_s1;
   logic [OUTPUT_W-1:0] sequence_output_s1;
 
@@ -124,14 +129,15 @@ module pg_farrow
   logic [JOB_SLOT_W-1:0] job_read_pointer;
   logic output_last;
 
-  // line assembly
+  // line assembly, with the history row taken from the low channel bits so
+  // that a build with fewer rows than channels still elaborates
   always_ff @(posedge clk) begin
     if (front_farrow_valid) begin
       line_job <= front_farrow_job;
       line_window <= front_farrow_window;
       line_mu <= front_farrow_mu;
       line_count <= front_farrow_count;
-      line_history <= (front_farrow_job.age == '0) ? '0 : channel_history[front_farrow_job.channel];
+      line_history <= (front_farrow_job.age == '0) ? '0 : channel_history[front_farrow_job.channel[CHANNEL_INDEX_W-1:0]];
     end
     if (nco_farrow_valid && (32'(nco_farrow_group) < NEW_SAMPLES / LANES)) begin
       line_new[LANES*nco_farrow_group+:LANES] <= nco_farrow_samples;
@@ -144,7 +150,7 @@ module pg_farrow
 
   always_ff @(posedge clk) begin
     if (line_capture) begin
-      for (int output_index = 0; output_index < FARROW_OUTPUTS; output_index++) begin
+      for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
         window_q[output_index].x_minus <= line_full[line_window[output_index]];
         window_q[output_index].x0      <= line_full[line_window[output_index]+1];
         window_q[output_index].x1      <= line_full[line_window[output_index]+2];
@@ -152,7 +158,7 @@ module pg_farrow
       end
       window_mu <= line_mu;
       for (int tap = 0; tap < HISTORY; tap++) begin
-        channel_history[line_job.channel][tap] <= line_full[32'(line_count)+tap];
+        channel_history[line_job.channel[CHANNEL_INDEX_W-1:0]][tap] <= line_full[32'(line_count)+tap];
       end
     end
   end
@@ -165,7 +171,7 @@ module pg_farrow
       window_s1.x0      <= line_full[line_window[0]+1];
       window_s1.x1      <= line_full[line_window[0]+2];
       window_s1.x2      <= line_full[line_window[0]+3];
-    end else if (sequence_active_s1 && (sequence_output_s1 != OUTPUT_W'(FARROW_OUTPUTS - 1))) begin
+    end else if (sequence_active_s1 && (sequence_output_s1 != OUTPUT_W'(OUTPUTS - 1))) begin
       window_s1 <= window_q[sequence_output_s1+1'b1];
     end
   end
@@ -178,7 +184,7 @@ module pg_farrow
       sequence_active_s1 <= 1'b1;
       sequence_output_s1 <= '0;
     end else if (sequence_active_s1) begin
-      sequence_active_s1 <= (sequence_output_s1 != OUTPUT_W'(FARROW_OUTPUTS - 1));
+      sequence_active_s1 <= (sequence_output_s1 != OUTPUT_W'(OUTPUTS - 1));
       sequence_output_s1 <= sequence_output_s1 + 1'b1;
     end
   end
@@ -325,7 +331,7 @@ module pg_farrow
   end
 
   // strobe and descriptor
-  assign output_last = stage_valid[9] && (stage_output[9] == OUTPUT_W'(FARROW_OUTPUTS - 1));
+  assign output_last = stage_valid[9] && (stage_output[9] == OUTPUT_W'(OUTPUTS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

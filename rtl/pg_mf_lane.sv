@@ -1,17 +1,18 @@
 module pg_mf_lane
   import pg_pkg::*;
 #(
-    parameter int unsigned TAG_W = 4
+    parameter int unsigned TAG_W = 4,
+    parameter int unsigned TAP_COUNT = TAPS
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             bank_lane_valid,
-    input  logic      [TAG_W-1:0]            bank_lane_tag,
-    input  sample_t   [ TAPS-1:0]            bank_lane_samples,
-    input  logic      [ TAPS-1:0][TAP_W-1:0] bank_lane_taps,
-    output logic                             lane_bank_valid,
-    output logic      [TAG_W-1:0]            lane_bank_tag,
-    output mf_value_t                        lane_bank_result
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 bank_lane_valid,
+    input  logic      [    TAG_W-1:0]            bank_lane_tag,
+    input  sample_t   [TAP_COUNT-1:0]            bank_lane_samples,
+    input  logic      [TAP_COUNT-1:0][TAP_W-1:0] bank_lane_taps,
+    output logic                                 lane_bank_valid,
+    output logic      [    TAG_W-1:0]            lane_bank_tag,
+    output mf_value_t                            lane_bank_result
 );
 
   localparam int unsigned STAGES = 8;
@@ -20,21 +21,45 @@ module pg_mf_lane
   localparam int unsigned TAP_HALF_W = TAP_W / 2;
   localparam int unsigned PARTIAL_LOW_W = SAMPLE_W + TAP_HALF_W + 1;
   localparam int unsigned PARTIAL_HIGH_W = SAMPLE_W + TAP_HALF_W;
-  localparam int unsigned LEVEL1_TERMS = TAPS / 2;
-  localparam int unsigned LEVEL2_TERMS = LEVEL1_TERMS / 2;
-  localparam int unsigned LEVEL3_TERMS = 3;
-  localparam int unsigned LEVEL4_TERMS = 2;
-  localparam int unsigned LEVEL1_W = PRODUCT_W + 1;
-  localparam int unsigned LEVEL2_W = PRODUCT_W + 2;
-  localparam int unsigned LEVEL3_W = PRODUCT_W + 3;
-  localparam int unsigned SUM_W = PRODUCT_W + 4;
+  localparam int unsigned PAIRS = TAP_COUNT / 2;
+  localparam int unsigned LEVELS = STAGES - 3;
   localparam int unsigned ROUND_SHIFT = 16;
+
+  // A product never exceeds 2**(PRODUCT_W-2) in magnitude, so the sum of every
+  // product and the rounding half fits in SUM_W bits and no level can wrap.
+  localparam int unsigned SUM_W = PRODUCT_W - 1 + $clog2(TAP_COUNT + 1);
   localparam int unsigned ROUNDED_W = SUM_W - ROUND_SHIFT;
-  localparam logic signed [LEVEL3_W-1:0] ROUND_HALF = LEVEL3_W'(1) <<< (ROUND_SHIFT - 1);
 
   typedef logic signed [MF_W-1:0] mf_component_t;
 
-  // the rounding half is added at the third tree level, so only the clamp is left
+  // terms left after each tree level
+  function automatic int unsigned level_terms(input int unsigned level);
+    int unsigned terms = PAIRS;
+    for (int unsigned step = 1; step < level; step++) begin
+      terms = (terms + 1) / 2;
+    end
+    return terms;
+  endfunction
+
+  // The rounding half joins the odd term carried by the first level that has
+  // one, which for 20 taps is the third. A tree without an odd carry adds it
+  // to the lone sum on the level after the last pair.
+  function automatic int unsigned round_level();
+    for (int unsigned level = 2; level <= LEVELS; level++) begin
+      if (level_terms(level - 1) % 2 == 1) begin
+        return level;
+      end
+    end
+    return 0;
+  endfunction
+
+  localparam int unsigned ROUND_LEVEL = round_level();
+
+  if (TAP_COUNT % 2 != 0 || TAP_COUNT < 4 || ROUND_LEVEL == 0) begin : g_tap_count_check
+    $error("pg_mf_lane: TAP_COUNT %0d is odd or does not fit the adder tree", TAP_COUNT);
+  end
+
+  // the rounding half is added in the tree, so only the clamp is left
   function automatic mf_component_t saturate(input logic signed [ROUNDED_W-1:0] rounded);
     if (rounded > ROUNDED_W'(2 ** (MF_W - 1) - 1)) begin
       return mf_component_t'(2 ** (MF_W - 1) - 1);
@@ -47,14 +72,10 @@ module pg_mf_lane
   logic [STAGES:1] stage_valid;
   logic [TAG_W-1:0] stage_tag[STAGES];
 
-  logic signed [SAMPLE_W-1:0] operand_sample_s1[COMPONENTS][TAPS];
-  logic signed [TAP_W-1:0] operand_tap_s1[TAPS];
-  logic signed [PARTIAL_LOW_W-1:0] product_low_s2[COMPONENTS][TAPS];
-  logic signed [PARTIAL_HIGH_W-1:0] product_high_s2[COMPONENTS][TAPS];
-  logic signed [LEVEL1_W-1:0] level1_s3[COMPONENTS][LEVEL1_TERMS];
-  logic signed [LEVEL2_W-1:0] level2_s4[COMPONENTS][LEVEL2_TERMS];
-  logic signed [LEVEL3_W-1:0] level3_s5[COMPONENTS][LEVEL3_TERMS];
-  logic signed [SUM_W-1:0] level4_s6[COMPONENTS][LEVEL4_TERMS];
+  logic signed [SAMPLE_W-1:0] operand_sample_s1[COMPONENTS][TAP_COUNT];
+  logic signed [TAP_W-1:0] operand_tap_s1[TAP_COUNT];
+  logic signed [PARTIAL_LOW_W-1:0] product_low_s2[COMPONENTS][TAP_COUNT];
+  logic signed [PARTIAL_HIGH_W-1:0] product_high_s2[COMPONENTS][TAP_COUNT];
   logic signed [SUM_W-1:0] sum_s7[COMPONENTS];
   mf_value_t result_s8;
 
@@ -81,7 +102,7 @@ module pg_mf_lane
   // operands
   always_ff @(posedge clk) begin
     if (bank_lane_valid) begin
-      for (int t = 0; t < TAPS; t++) begin
+      for (int t = 0; t < TAP_COUNT; t++) begin
         operand_sample_s1[0][t] <= bank_lane_samples[t].i;
         operand_sample_s1[1][t] <= bank_lane_samples[t].q;
         operand_tap_s1[t] <= bank_lane_taps[t];
@@ -94,7 +115,7 @@ module pg_mf_lane
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       for (int c = 0; c < COMPONENTS; c++) begin
-        for (int t = 0; t < TAPS; t++) begin
+        for (int t = 0; t < TAP_COUNT; t++) begin
           product_low_s2[c][t] <= PARTIAL_LOW_W'(operand_sample_s1[c][t]) * $signed(
               {1'b0, operand_tap_s1[t][TAP_HALF_W-1:0]}
           );
@@ -105,55 +126,59 @@ module pg_mf_lane
     end
   end
 
-  // adder tree, one level per stage, the first level also joining the partial products
-  always_ff @(posedge clk) begin
-    if (stage_valid[2]) begin
-      for (int c = 0; c < COMPONENTS; c++) begin
-        for (int k = 0; k < LEVEL1_TERMS; k++) begin
-          level1_s3[c][k] <= (LEVEL1_W'(product_high_s2[c][2*k]) <<< TAP_HALF_W)
-              + LEVEL1_W'(product_low_s2[c][2*k])
-              + (LEVEL1_W'(product_high_s2[c][2*k+1]) <<< TAP_HALF_W)
-              + LEVEL1_W'(product_low_s2[c][2*k+1]);
+  // Adder tree, one level per stage, the first level also joining the partial
+  // products. A tree that is done before stage 7 registers its sum through the
+  // spare levels, so the lane keeps eight stages at every tap count.
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned TERMS = level_terms(level);
+    localparam int unsigned LEVEL_W = PRODUCT_W + level < SUM_W ? PRODUCT_W + level : SUM_W;
+
+    logic signed [LEVEL_W-1:0] partial_sum[COMPONENTS][TERMS];
+
+    if (level == 1) begin : g_pairs
+      always_ff @(posedge clk) begin
+        if (stage_valid[2]) begin
+          for (int c = 0; c < COMPONENTS; c++) begin
+            for (int k = 0; k < TERMS; k++) begin
+              partial_sum[c][k] <= (LEVEL_W'(product_high_s2[c][2*k]) <<< TAP_HALF_W)
+                  + LEVEL_W'(product_low_s2[c][2*k])
+                  + (LEVEL_W'(product_high_s2[c][2*k+1]) <<< TAP_HALF_W)
+                  + LEVEL_W'(product_low_s2[c][2*k+1]);
+            end
+          end
+        end
+      end
+    end else begin : g_sums
+      localparam int unsigned INPUT_TERMS = level_terms(level - 1);
+      localparam logic signed [LEVEL_W-1:0] CARRY_ADDEND =
+          level == ROUND_LEVEL ? LEVEL_W'(1) <<< (ROUND_SHIFT - 1) : '0;
+
+      for (genvar k = 0; k < INPUT_TERMS / 2; k++) begin : g_pair
+        always_ff @(posedge clk) begin
+          if (stage_valid[level+1]) begin
+            for (int c = 0; c < COMPONENTS; c++) begin
+              partial_sum[c][k] <= LEVEL_W'(g_level[level-1].partial_sum[c][2*k])
+                  + LEVEL_W'(g_level[level-1].partial_sum[c][2*k+1]);
+            end
+          end
+        end
+      end
+
+      if (INPUT_TERMS % 2 == 1) begin : g_carry
+        always_ff @(posedge clk) begin
+          if (stage_valid[level+1]) begin
+            for (int c = 0; c < COMPONENTS; c++) begin
+              partial_sum[c][TERMS-1] <= LEVEL_W'(g_level[level-1].partial_sum[c][INPUT_TERMS-1])
+                  + CARRY_ADDEND;
+            end
+          end
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage_valid[3]) begin
-      for (int c = 0; c < COMPONENTS; c++) begin
-        for (int k = 0; k < LEVEL2_TERMS; k++) begin
-          level2_s4[c][k] <= LEVEL2_W'(level1_s3[c][2*k]) + LEVEL2_W'(level1_s3[c][2*k+1]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid[4]) begin
-      for (int c = 0; c < COMPONENTS; c++) begin
-        level3_s5[c][0] <= LEVEL3_W'(level2_s4[c][0]) + LEVEL3_W'(level2_s4[c][1]);
-        level3_s5[c][1] <= LEVEL3_W'(level2_s4[c][2]) + LEVEL3_W'(level2_s4[c][3]);
-        level3_s5[c][2] <= LEVEL3_W'(level2_s4[c][4]) + ROUND_HALF;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid[5]) begin
-      for (int c = 0; c < COMPONENTS; c++) begin
-        level4_s6[c][0] <= SUM_W'(level3_s5[c][0]) + SUM_W'(level3_s5[c][1]);
-        level4_s6[c][1] <= SUM_W'(level3_s5[c][2]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid[6]) begin
-      for (int c = 0; c < COMPONENTS; c++) begin
-        sum_s7[c] <= level4_s6[c][0] + level4_s6[c][1];
-      end
-    end
+  for (genvar c = 0; c < COMPONENTS; c++) begin : g_sum
+    assign sum_s7[c] = g_level[LEVELS].partial_sum[c][0];
   end
 
   // round and saturate

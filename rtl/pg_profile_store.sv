@@ -1,6 +1,8 @@
 module pg_profile_store
   import pg_pkg::*;
-(
+#(
+    parameter int unsigned PROFILE_COUNT = PROFILES
+) (
     input logic clk,
 
     input  logic                  profile_write_valid,
@@ -9,17 +11,23 @@ module pg_profile_store
     input  logic [APB_DATA_W-1:0] profile_write_data,
     output logic [APB_DATA_W-1:0] profile_read_data,
 
-    output profile_t [PROFILES-1:0] regs_profiles
+    output profile_t [PROFILE_COUNT-1:0] regs_profiles
 );
 
   localparam int unsigned TAP_WORD_FIRST = 1;
   localparam int unsigned TAP_WORDS_PER_PULSE = TAPS / 2;
   localparam int unsigned TABLE_WORD_FIRST = 64;
 
-  // profiles are storage like a memory: not reset, written before use
-  logic [PROFILES-1:0][127:0][APB_DATA_W-1:0] word_view;
+  localparam int unsigned INDEX_COUNT = 2 ** PROFILE_W;
 
-  for (genvar p = 0; p < PROFILES; p++) begin : g_profile
+  if (PROFILE_COUNT < 1 || PROFILE_COUNT > INDEX_COUNT) begin : g_profile_count_check
+    $error("pg_profile_store: PROFILE_COUNT %0d does not fit the profile index", PROFILE_COUNT);
+  end
+
+  // profiles are storage like a memory: not reset, written before use
+  logic [INDEX_COUNT-1:0][127:0][APB_DATA_W-1:0] word_view;
+
+  for (genvar p = 0; p < PROFILE_COUNT; p++) begin : g_profile
     logic profile_selected;
 
     assign profile_selected = profile_write_valid && (profile_index == PROFILE_W'(p));
@@ -96,6 +104,11 @@ module pg_profile_store
         end
       end
     end
+  end
+
+  // an index past the last profile reads zero, and its writes select nothing
+  for (genvar p = PROFILE_COUNT; p < INDEX_COUNT; p++) begin : g_absent
+    assign word_view[p] = '0;
   end
 
   assign profile_read_data = word_view[profile_index][profile_word];
