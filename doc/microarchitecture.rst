@@ -181,3 +181,32 @@ The wrappers map arrays above 4,096 bits to the PDK's fakeram and
 fakeregfile macros and smaller ones to flops. Their simulation models return
 read data one cycle after the read, and a read of the address written in the
 same cycle returns the old data.
+
+Layout sizes
+------------
+
+Units too large to route whole here have size parameters used only by their
+layout blocks. Every default is the shipped size, and only the defaults are
+built into the product.
+
+====================  ===================  =======  =====================
+module                parameter            shipped  layout block
+====================  ===================  =======  =====================
+``pg_farrow``         ``OUTPUTS``          4        2
+``pg_farrow``         ``READ_SAMPLES``     16       4
+``pg_farrow``         ``JOB_SAMPLES``      13       3
+``pg_farrow``         ``CHANNELS``         16       2
+``pg_farrow``         ``JOB_SLOTS``        4        2
+``pg_mf_lane``        ``TAP_COUNT``        20       6
+``pg_profile_store``  ``PROFILE_COUNT``    4        2
+====================  ===================  =======  =====================
+
+A reduced ``pg_farrow`` keeps its line assembly, job slots, history and the
+whole interpolation pipeline at full width. It needs
+``JOB_SAMPLES = READ_SAMPLES - LANES + 1``, at least two outputs, and powers
+of two of at least two for ``CHANNELS`` and ``JOB_SLOTS``, and it indexes
+its history by the low channel bits. A lane with fewer taps keeps its eight
+stages and registers its sum through the adder-tree levels it does not need.
+It adds the rounding half to the odd term of the first level that carries
+one, which at 20 taps is the third level, as before. A profile store with
+fewer profiles reads zero and ignores writes at an index beyond its count.

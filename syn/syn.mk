@@ -56,20 +56,22 @@ synth-unit:
 #   pg_apb_regs (174,893)                    pg_apb_channel, one of sixteen, and
 #                                            pg_admission whole (22,438)
 #   pg_front_end (119,055)                   pg_nco_derotator at two of its four
-#                                            lanes (about 45,000 cells at four)
+#                                            lanes (about 45,000 cells at four),
+#                                            pg_farrow (55,108) at two outputs,
+#                                            a 7-sample line, two history rows
+#                                            and two job slots (29,311)
 #   pg_mf_bank (about 380,000)               pg_mf_line_ram, one of its four line
-#                                            banks (21,384)
+#                                            banks (21,384), and one pg_mf_lane
+#                                            (89,881) at 6 taps (27,078)
+#   pg_apb_regs                              also pg_profile_store (58,913) at
+#                                            two profiles (27,404)
 # The lanes of pg_nco_derotator are identical, and only its group count and
-# sample select change with them. The LANES parameter of pg_farrow (53,053
-# cells) sets the width of the sample groups it receives, but its sample line
-# is sized for four lanes and its interpolator and channel history stay the
-# same, so it has no reduced size. One pg_mf_lane (89,881 cells) has none
-# either, because its tap count comes from the package and its adder tree is
-# written out for 20 taps. pg_profile_store (58,913 cells) has no size
-# parameter either. The top-level logic of every split unit is in no block.
+# sample select change with them. A reduced pg_farrow keeps its interpolation
+# pipeline at full width, and a reduced pg_mf_lane keeps its eight stages.
 PNR_UNITS ?= pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
 	pg_vit_acs pg_ingress_write_queue pg_det_queue pg_loop_gain pg_lock_monitor \
-	pg_apb_channel pg_admission pg_nco_derotator_2lane pg_mf_line_ram pg_det_lock_stats
+	pg_apb_channel pg_admission pg_nco_derotator_2lane pg_mf_line_ram pg_det_lock_stats \
+	pg_farrow_reduced pg_mf_lane_6tap pg_profile_store_2profile
 
 pg_det_queue_params := WIDTH 486 DEPTH 8
 pg_nco_derotator_2lane_top := pg_nco_derotator
@@ -77,6 +79,13 @@ pg_nco_derotator_2lane_params := LANES 2 GROUP_W 3
 pg_mf_line_ram_top := pg_ram_1r1w
 pg_mf_line_ram_params := WIDTH 64 DEPTH 64
 pg_det_lock_stats_params = $(call unit_params,pg_det_lock_stats) Y_W 19 SUM_W 22
+pg_farrow_reduced_top := pg_farrow
+pg_farrow_reduced_params := OUTPUTS 2 READ_SAMPLES 4 JOB_SAMPLES 3 LANES 2 GROUP_W 1 \
+	WINDOW_W 2 COUNT_W 2 CHANNELS 2 JOB_SLOTS 2
+pg_mf_lane_6tap_top := pg_mf_lane
+pg_mf_lane_6tap_params := TAP_COUNT 6
+pg_profile_store_2profile_top := pg_profile_store
+pg_profile_store_2profile_params := PROFILE_COUNT 2
 
 pnr_top = $(if $($(1)_top),$($(1)_top),$(1))
 pnr_params = $(if $($(1)_params),$($(1)_params),$(call unit_params,$(call pnr_top,$(1))))
