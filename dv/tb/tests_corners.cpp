@@ -757,6 +757,73 @@ void test_slow_channel(Bench &bench) {
   if (measured < 40) bench.error("too few slow-channel jobs measured");
 }
 
+// one soft reset as seen in the bench's record of beat and access cycles
+struct ResetWindow {
+  uint64_t command_cycle = 0;
+  uint64_t pending_cycle = 0;
+  uint64_t done_cycle = 0;
+  uint64_t first = 0;
+  uint64_t fewest = 0;
+  uint64_t most = 0;
+};
+
+// Bounds the samples dropped between a DROP_COUNT read before the CMD write and the next one
+// after the reset end, from the accesses recorded from index from_access on. The reset ends in a
+// cycle after the last STATUS read that showed it pending and no later than the first that showed
+// it done, so beats between those two reads may fall on either side. Overflow drops are ruled out
+// rather than modelled, so a window in which they could occur fails the test.
+ResetWindow reset_drops(Bench &bench, unsigned channel, size_t from_access) {
+  const uint32_t base = channel_base(channel);
+  const std::vector<ApbAccess> &accesses = bench.apb_record();
+  const std::vector<uint64_t> &arrivals = bench.arrival_cycles();
+  size_t k = from_access;
+  auto next = [&](const std::string &what, std::function<bool(const ApbAccess &)> match) {
+    while (k < accesses.size() && !match(accesses[k])) ++k;
+    if (k == accesses.size()) throw TestFailure("channel " + std::to_string(channel) + " reset: no " + what + " recorded");
+    return accesses[k++].cycle;
+  };
+  auto drop_read = [&](const ApbAccess &access) { return !access.write && access.address == base + kRegDropCount; };
+  auto beats_before = [&](uint64_t cycle) {
+    return uint64_t(std::lower_bound(arrivals.begin(), arrivals.end(), cycle) - arrivals.begin());
+  };
+
+  ResetWindow window;
+  const uint64_t opened = next("DROP_COUNT read before the CMD write", drop_read);
+  window.command_cycle = next("CMD.reset write", [&](const ApbAccess &access) {
+    return access.write && access.address == base + kRegCmd && (access.data & 2);
+  });
+  window.pending_cycle = window.command_cycle;
+  window.done_cycle = next("STATUS read with reset_done set", [&](const ApbAccess &access) {
+    if (access.write || access.address != base + kRegStatus) return false;
+    if (access.data & 8) return true;
+    window.pending_cycle = access.cycle;
+    return false;
+  });
+  const uint64_t closed = next("DROP_COUNT read after the reset", drop_read);
+
+  window.first = beats_before(window.command_cycle);
+  window.fewest = beats_before(window.pending_cycle + 1) - window.first;
+  window.most = beats_before(window.done_cycle) - window.first;
+  const uint64_t kept = beats_before(closed) - beats_before(window.done_cycle);
+  char text[200];
+  if (window.first != beats_before(opened)) {
+    std::snprintf(text, sizeof text,
+                  "channel %u sent %" PRIu64 " samples between the DROP_COUNT read and CMD.reset, so overflow drops "
+                  "cannot be predicted", channel, window.first - beats_before(opened));
+    throw TestFailure(text);
+  }
+  // the partition is empty at the reset end, so its first 256 samples cannot overflow
+  if (kept > 256) {
+    std::snprintf(text, sizeof text,
+                  "channel %u kept %" PRIu64 " samples after the reset before DROP_COUNT was read, so overflow drops "
+                  "cannot be ruled out", channel, kept);
+    throw TestFailure(text);
+  }
+  if (!bench.channel(channel).active.enable())
+    throw TestFailure("channel " + std::to_string(channel) + " is disabled, so its samples are dropped for another reason");
+  return window;
+}
+
 // repeated soft reset of one channel among twelve at 10 Msym/s
 void test_reset_neighbours(Bench &bench) {
   const Mode gmsk = load_mode("gmsk", 0);
@@ -765,11 +832,12 @@ void test_reset_neighbours(Bench &bench) {
   bench.set_ready_probability(0.8);
   const unsigned target = 9;
   const pg::Config config = mode_config(gmsk, kFullRate, 0x4000);
-  for (unsigned c = 0; c < 12; ++c) start_channel(bench, c, config, modulator(0x4000, 13.0, 1400 + c));
   const uint32_t base = channel_base(target);
+  bench.record_timing(target);
+  for (unsigned c = 0; c < 12; ++c) start_channel(bench, c, config, modulator(0x4000, 13.0, 1400 + c));
 
   char text[240];
-  unsigned hits = 0;
+  unsigned hits = 0, exact = 0;
   const unsigned resets = 5;
   std::vector<std::pair<uint64_t, uint64_t>> starts;
   std::vector<std::string> traces;
@@ -780,10 +848,9 @@ void test_reset_neighbours(Bench &bench) {
     // The input is paused across the CMD write so that every sample after it is known to arrive
     // during or after the reset, then flooded so that samples arrive in most cycles around its end.
     bench.pause(target);
+    const size_t accesses = bench.apb_record().size();
     const uint32_t drops_before = bench.apb_read(base + kRegDropCount);
     bench.apb_write(base + kRegCmd, 2);
-    const uint64_t first = bench.sent(target);
-    const uint64_t command_cycle = bench.cycle();
     bench.resume(target);
     bench.set_flood(target, true);
     std::vector<Poll> polls;
@@ -798,30 +865,49 @@ void test_reset_neighbours(Bench &bench) {
     const uint32_t shadow = bench.apb_read(base + 0x0C);
     bench.set_flood(target, false);
     const uint32_t drops = bench.apb_read(base + kRegDropCount) - drops_before;
+
+    const ResetWindow window = reset_drops(bench, target, accesses);
+    const uint64_t first = window.first;
     const uint64_t start = first + drops;
     starts.push_back({first, start});
-    std::string trace = "CMD written by cycle " + std::to_string(command_cycle) + ", STATUS reads (cycle:status:samples since)";
+    std::string trace = "CMD sampled in cycle " + std::to_string(window.command_cycle) +
+                        ", reset_done first read in cycle " + std::to_string(window.done_cycle) +
+                        ", STATUS reads (cycle:status:samples since)";
     for (const Poll &poll : polls)
       trace += " " + std::to_string(poll.cycle) + ":" + std::to_string(poll.jobs) + ":" + std::to_string(poll.sent - first);
+    trace += ", last STATUS read without reset_done in cycle " + std::to_string(window.pending_cycle) +
+             ", beats (sample since:cycle)";
+    const std::vector<uint64_t> &arrivals = bench.arrival_cycles();
+    for (uint64_t k = start - std::min<uint64_t>(3, drops); k < std::min<uint64_t>(start + 3, arrivals.size()); ++k)
+      trace += " " + std::to_string(k - first) + ":" + std::to_string(arrivals[k]);
     traces.push_back(trace);
+    exact += window.fewest == window.most;
+    if (drops < window.fewest || drops > window.most) {
+      std::snprintf(text, sizeof text,
+                    "reset %u: DROP_COUNT rose by %u, the beat record gives %" PRIu64 " to %" PRIu64 " drops", round,
+                    drops, window.fewest, window.most);
+      bench.error(text);
+      bench.note(trace);
+    }
     bench.restart_context(target, start);
     bench.clear_counters(target);
     if (shadow != config.reg[pg::REG_FREQ_INIT]) bench.error("shadow write right after the reset was lost");
 
-    // the first kept sample lies within the read that first saw the reset done
     const uint64_t seen_before = polls.size() > 1 ? polls[polls.size() - 2].sent : first;
     const uint64_t seen_done = polls.back().sent;
-    const bool inside = start + 1 >= seen_before && start <= seen_done;
     hits += seen_done > seen_before;
     std::snprintf(text, sizeof text,
-                  "reset %u: %zu STATUS reads, %u samples dropped, first kept sample %" PRIu64
+                  "reset %u: %zu STATUS reads, %" PRIu64 " samples dropped, first kept sample %" PRIu64
                   ", samples %" PRIu64 " to %" PRIu64 " arrived in the read that saw it end",
-                  round, polls.size(), drops, start - first, seen_before - first, seen_done - first);
+                  round, polls.size(), uint64_t(drops), start - first, seen_before - first, seen_done - first);
     bench.note(text);
-    if (!inside) bench.error("reset end seen in STATUS does not match the first kept sample");
   }
   std::snprintf(text, sizeof text, "%u of %u resets had an input beat in the read that saw the reset end", hits, resets);
   bench.note(text);
+  std::snprintf(text, sizeof text, "%u of %u resets had no beat between the last pending and first done STATUS reads, "
+                "so their drop count was predicted exactly", exact, resets);
+  bench.note(text);
+  if (exact == 0) bench.error("no reset had its drop count predicted exactly");
   if (hits == 0) bench.error("no input beat arrived at the end of any reset");
   bench.run(30000);
   check_all(bench, 300000);

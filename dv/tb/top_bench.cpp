@@ -269,6 +269,7 @@ uint32_t Bench::apb_read(uint32_t address, bool expect_error) {
   }
   const uint32_t data = apb_rdata_;
   const bool failed = apb_error_;
+  if (record_timing_) apb_record_.push_back({apb_start_cycle_ + 1, address, false, data});
   top_->apb_psel = 0;
   top_->apb_penable = 0;
   last_apb_waits_ = waits;
@@ -306,6 +307,7 @@ void Bench::apb_write(uint32_t address, uint32_t data, bool expect_error, unsign
     ++waits;
   }
   const bool failed = apb_error_;
+  if (record_timing_) apb_record_.push_back({apb_start_cycle_ + 1, address, true, data});
   top_->apb_psel = 0;
   top_->apb_penable = 0;
   top_->apb_pwrite = 0;
@@ -507,7 +509,20 @@ void Bench::stop_all() {
   while (source_valid_ || !pending_.empty()) tick();
 }
 
-void Bench::on_sample(unsigned c, pg::Cplx sample) { channels_[c].log.push_back(sample); }
+void Bench::record_timing(unsigned c) {
+  if (!channels_[c].log.empty())
+    throw TestFailure("timing of channel " + std::to_string(c) + " recorded after its first sample");
+  record_timing_ = true;
+  timed_channel_ = c;
+  arrival_cycles_.clear();
+  apb_record_.clear();
+}
+
+// called after the edge, so the beat transferred in the cycle before
+void Bench::on_sample(unsigned c, pg::Cplx sample) {
+  channels_[c].log.push_back(sample);
+  if (record_timing_ && c == timed_channel_) arrival_cycles_.push_back(cycle_ - 1);
+}
 
 void Bench::feed(Channel &channel, Context &context) {
   if (!context.placed) return;

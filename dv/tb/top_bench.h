@@ -121,6 +121,13 @@ struct OutputBeat {
   uint64_t user = 0;
 };
 
+struct ApbAccess {
+  uint64_t cycle = 0;
+  uint32_t address = 0;
+  bool write = false;
+  uint32_t data = 0;
+};
+
 struct LoopSettings {
   std::map<std::string, std::string> values;
   bool has(const std::string &key) const { return values.count(key) != 0; }
@@ -206,6 +213,11 @@ class Bench {
   uint64_t out_beats() const { return out_beats_; }
   void record_beats(bool on) { record_beats_ = on; }
   const std::vector<OutputBeat> &beat_record() const { return beat_record_; }
+  // cycle of each input beat of one channel, by log entry, and of each APB access as the cycle in
+  // which PENABLE rises, recorded from before the channel's first sample
+  void record_timing(unsigned channel);
+  const std::vector<uint64_t> &arrival_cycles() const { return arrival_cycles_; }
+  const std::vector<ApbAccess> &apb_record() const { return apb_record_; }
   uint64_t stall_cycles() const { return stall_cycles_; }
 
   // reset observation, cycles after rst_n rose
@@ -261,6 +273,10 @@ class Bench {
   uint64_t stall_cycles_ = 0;
   bool record_beats_ = false;
   std::vector<OutputBeat> beat_record_;
+  bool record_timing_ = false;
+  unsigned timed_channel_ = 0;
+  std::vector<uint64_t> arrival_cycles_;
+  std::vector<ApbAccess> apb_record_;
 
   bool apb_done_ = false;
   uint32_t apb_rdata_ = 0;
