@@ -491,9 +491,11 @@ monitor sum stays inside the band. The re-seed moves the timing off such a
 false point, because the timing loop keeps its acquisition gain in state 0,
 and it counts a false lock and raises the false-lock event like every
 re-seed, which is how software sees the fall-back. Q windows take at most
-``Q (W + 9)`` jobs. ``Q W`` must exceed the longest stay in states 3 and 1
-of a channel that locks normally, or a channel that could lock cycles
-through state 0 instead, and the loop files set it so (see Loop settings).
+``Q (W + 9)`` jobs. ``Q W`` should exceed the longest stay in states 3 and 1
+of a channel that locks normally, because such a channel whose stay is
+longer falls back and acquires again instead of locking. The 4-bit field
+holds at most 15, which is below the longest stays measured in four modes
+(see Loop settings).
 With ``Q`` at 0 such a channel can wait in state 3 or 1 until a commit that
 starts a context or a soft reset. No
 window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
@@ -733,9 +735,16 @@ false-lock band is ``(327,680, -327,680)`` for coherent 3RC (80 per symbol),
 monitor uses pulse 1, and ``(71,680, -50,176)`` for noncoherent 2RC (40 and
 -28 per symbol). The other modes give the pair ``0x7FFFFFFF``,
 ``0x80000000``. ``reseed_windows`` is 3 in noncoherent 2RC and 3RC and 1
-elsewhere. Coherent 2RC runs the frequency gain schedule ``0x012C0031``
-(one step after the first, ``step_shift`` 3, steps of 300 jobs), and every
-other mode has ``FREQ_SCHEDULE`` zero. The re-seed jump is one input sample
+elsewhere. ``refine_windows`` is 15 in every mode, against longest stays
+in states 3 and 1 of channels that locked on seeds 9000 to 9999 of 16 and
+15 windows for coherent and noncoherent GMSK and 18 for coherent 2RC in
+runs of 6,000 symbols, and of 7 for noncoherent 2RC and 18 for both builds
+of 3RC in runs of 20 windows. With the limit, 999 of 1,000 coherent GMSK
+channels (1,000 without it), 807 coherent 2RC (814), 977 coherent 3RC (979)
+and 964 noncoherent 3RC channels (968) locked within the same runs, and the
+other two modes were unchanged (``make signal-refine-stays``). Coherent 2RC runs the frequency gain schedule
+``0x012C0031`` (one step after the first, ``step_shift`` 3, steps of 300
+jobs), and every other mode has ``FREQ_SCHEDULE`` zero. The re-seed jump is one input sample
 (``0x10000``), except in noncoherent 2RC, where it is half a symbol. 3RC
 uses ``2e-2`` for its second-order phase acquisition gains and ``4e-2`` for
 the first-order one. The GMSK thresholds are about a quarter of the

@@ -8,7 +8,8 @@ the same way before its RTL was written, which added cases 15 to 22. A
 review of the RTL found the control faults in cases 23 to 28. The signed
 false-lock band, the tracking re-seed run and the frequency gain schedule
 were reviewed before their RTL, which added cases 29 to 46. Cases 47 and 48 were worked through the
-rules and showed no fault, and are kept with the tests that cover them. Each row
+rules and showed no fault, and are kept with the tests that cover them. The
+refinement limit was reviewed before its RTL, which added cases 49 to 55. Each row
 gives the failing case, its severity, the fix now in the specification, and
 the test or run that covers it. The status of each
 covering test in the current tree is listed in the README.
@@ -368,9 +369,10 @@ covering test in the current tree is listed in the README.
      - A carrier step after the schedule that the tracking gain cannot pull
        in keeps the channel in state 3, which has no row back to state 0.
      - medium
-     - None in this release. The behaviour is stated and listed as a known
-       issue.
-     - listed in the README known issues
+     - The refinement limit ``refine_windows`` re-seeds a channel that has
+       not locked within ``Q`` windows after leaving state 0 and returns it
+       to state 0 (cases 49 to 55).
+     - ``unit-loops`` refinement-limit scenarios, ``unit-model``
    * - 44
      - A locked channel that loses lock on one window with a low ``c_ref``
        runs the whole schedule again.
@@ -408,3 +410,55 @@ covering test in the current tree is listed in the README.
      - none
      - None needed.
      - ``unit-loops`` context-start scenarios, ``test-top`` ``soft_reset``
+   * - 49
+     - A timing false lock in state 3 whose monitor sum stays inside the
+       band (noncoherent false-lock runs 9105 and 9117) would cycle through
+       state 0 for ever if the fall-back kept the timing, because the timing
+       loop holds its acquisition gain there and state 0 never re-seeds.
+     - high
+     - The fall-back re-seeds.
+     - ``target-false-lock-rtl``, ``unit-loops`` refinement-limit scenarios
+   * - 50
+     - With the limit row after the state-3 false-lock row, a channel that
+       shows false lock in every window would never reach the limit, and
+       with it before, a false-lock window at the limit would not re-seed.
+     - high
+     - The limit row comes first in state 3 and its result is a re-seed, so
+       the window at the limit re-seeds in either case.
+     - ``unit-model`` limit operator checks
+   * - 51
+     - ``Q`` had no value and no rule for choosing it, and a ``Q W``
+       shorter than a normal stay in states 3 and 1 makes a channel that
+       could lock cycle through state 0.
+     - high
+     - ``Q W`` must exceed the longest stay of a channel that locks
+       normally on the tuning seeds, and the loop settings give ``Q`` per
+       mode.
+     - ``unit-signal``, ``test-top`` quaternary runs
+   * - 52
+     - A coherent channel passing between states 3 and 1 cleared a count
+       kept in state 3 alone, and a channel in state 1 that is frequency
+       good but never timing good matched no row.
+     - medium
+     - ``q`` counts every window judged in state 3 or 1 that stays in state
+       3 or 1, and the limit also applies in state 1 after the lock row.
+     - ``unit-loops`` refinement-limit scenarios
+   * - 53
+     - What the fall-back does to the frequency word, the hold-off, the
+       events and the counters was not stated, and software had no sign of
+       it.
+     - medium
+     - It keeps the frequency word and, as a re-seed, sets the hold-off,
+       counts a false lock and raises the false-lock event.
+     - ``unit-model`` limit operator checks
+   * - 54
+     - ``q + 1 >= Q`` overflows a 4-bit sum at ``q = 15``, and it was not
+       said whether the conditions read ``q`` before or after the window.
+     - low
+     - The row reads ``q >= Q - 1`` on ``q`` before the window.
+     - ``unit-loops`` random scenarios with ``Q`` 0 to 15
+   * - 55
+     - The read-back of ``LOCK_WINDOW`` must include the new field.
+     - low
+     - Bits 23:20 read back as written.
+     - ``unit-apb-regs`` register read-back

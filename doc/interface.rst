@@ -90,10 +90,14 @@ only by ``CMD.clear_counters``. Other channels are not affected.
 
 An APB access samples its register in the cycle in which PENABLE rises. A
 sample beat of the resetting channel that transfers in or after the cycle in
-which the ``CMD`` write is sampled, and before the first cycle in which a
-``STATUS`` read returns ``reset_done`` set, is dropped and counted in
-``DROP_COUNT``. A beat that transfers in that cycle or later is stored as the
-first sample of the new context when the channel is enabled. Samples held in
+which the ``CMD`` write is sampled, and before the cycle in which
+``STATUS.reset_done`` is set, is dropped and counted in ``DROP_COUNT``. A
+``STATUS`` read sampled in that cycle or later returns ``reset_done`` set. A
+beat that transfers in that cycle or later is stored as the first sample of
+the new context when the channel is enabled. Software that polls ``STATUS``
+therefore knows the end of the reset only to within its polling interval,
+and the beats between its last read with ``reset_done`` clear and its first
+read with it set may fall on either side. Samples held in
 the partition, a staging word or the write queue when the reset starts are
 discarded and not counted.
 
@@ -356,8 +360,8 @@ sample for a partition being read       the read sees only samples written
                                         before its job was issued; the new
                                         sample is stored
 sample beat of a channel while its      dropped and counted if it transfers
-soft reset is pending                   before the first cycle in which
-                                        ``STATUS`` reads ``reset_done`` set,
+soft reset is pending                   before the cycle in which
+                                        ``STATUS.reset_done`` is set,
                                         stored in the new context from that
                                         cycle on
 profile write while a channel uses it   PSLVERR, no change

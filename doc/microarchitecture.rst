@@ -182,6 +182,22 @@ fakeregfile macros and smaller ones to flops. Their simulation models return
 read data one cycle after the read, and a read of the address written in the
 same cycle returns the old data.
 
+Lock monitor
+------------
+
+The lock monitor keeps the refinement run ``q`` of each channel in 4-bit
+flops beside the lock state and the false-lock run, 64 flops in all. A job
+reads it when it enters the monitor, as zero for the first job of a context,
+and carries it through the pipeline with the other monitor state. The
+comparison with ``refine_windows`` is made in the stage that reads the
+window length and the thresholds from the active configuration, and its
+result is registered, so the judgement stage sees one more flop input and no
+longer path. The new value is written back with the lock state. A commit or
+a context start clears the run of its channel in the write-back flops.
+Neither comes while the channel has a job in flight, so the clear never
+meets a write-back. The run and its pipeline copies are reset
+asynchronously.
+
 Layout sizes
 ------------
 

@@ -115,7 +115,12 @@ slow channel                     50 ksym/s beside eleven at 10 Msym/s,          
                                  bound, both builds
 soft reset at full load          five resets of one channel among twelve at      ``test-top``
                                  10 Msym/s, APB access and input beat at the
-                                 reset end, one output context of at least 200
+                                 reset end, ``DROP_COUNT`` within the drops
+                                 bounded by the recorded cycles of the input
+                                 beats, the ``CMD`` write and the last and
+                                 first ``STATUS`` reads before and after the
+                                 reset end, exact in at least one reset,
+                                 one output context of at least 200
                                  decisions after each reset, neighbours
                                  identical to their solo runs, both builds
 timing slips                     sample-rate offsets of +1500 and -1500 ppm and  ``test-top``
@@ -362,17 +367,19 @@ an operator of the script (12 control, 14 data). None of them is in the
 register channel, because its only new line with such an operator is the
 shadow write enable, which begins with ``end else if`` and is skipped like
 every line that begins with ``end``. All six faults therefore fall to
-``unit-loops``, and all six are killed:
+``unit-loops``, and all six are killed. The draw ran before the refinement
+limit was added, which moved the lines to those given below, so the same
+command on the present tree need not give the same six:
 
 ==  ==========================  ================  ============================================
 id  line                        change            caught by
 ==  ==========================  ================  ============================================
 31  ``pg_loop_filters.sv:183``  ``+`` to ``-``    checker ``freq_gain_of_lock_state_and_step``
-32  ``pg_lock_monitor.sv:407``  ``<`` to ``<=``   bench reference in the ``fall_back`` test
-33  ``pg_lock_monitor.sv:510``  ``+`` to ``-``    checker ``tracking_reseeds_after_run``
-34  ``pg_lock_monitor.sv:410``  ``>`` to ``>=``   bench reference in the ``false_band`` test
-35  ``pg_lock_monitor.sv:547``  ``&&`` to ``||``  checker ``reseed_only_on_false_lock``
-36  ``pg_lock_monitor.sv:293``  ``<`` to ``<=``   checker ``step_within_schedule``
+32  ``pg_lock_monitor.sv:458``  ``<`` to ``<=``   bench reference in the ``fall_back`` test
+33  ``pg_lock_monitor.sv:577``  ``+`` to ``-``    checker ``tracking_reseeds_after_run``
+34  ``pg_lock_monitor.sv:461``  ``>`` to ``>=``   bench reference in the ``false_band`` test
+35  ``pg_lock_monitor.sv:620``  ``&&`` to ``||``  checker ``reseed_only_on_false_lock``
+36  ``pg_lock_monitor.sv:313``  ``<`` to ``<=``   checker ``step_within_schedule``
 ==  ==========================  ================  ============================================
 
 With the cache of a prior ``unit-loops`` run, the six took 92 s of CPU time

@@ -130,7 +130,12 @@ module pg_apb_channel
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] window_word(input chan_cfg_t cfg);
-    return APB_DATA_W'({cfg.reseed_windows, cfg.lock_window});
+    logic [APB_DATA_W-1:0] word;
+    word        = '0;
+    word[15:0]  = cfg.lock_window;
+    word[17:16] = cfg.reseed_windows;
+    word[23:20] = cfg.refine_windows;
+    return word;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] schedule_word(input chan_cfg_t cfg);
@@ -185,6 +190,7 @@ module pg_apb_channel
       WORD_LOCK_WINDOW: begin
         shadow_next.lock_window    = apb_write_data[15:0];
         shadow_next.reseed_windows = apb_write_data[17:16];
+        shadow_next.refine_windows = apb_write_data[23:20];
       end
       WORD_FREQ_THRESHOLD:   shadow_next.freq_threshold = apb_write_data;
       WORD_TIMING_THRESHOLD: shadow_next.timing_threshold = apb_write_data;

@@ -52,6 +52,7 @@ module pg_lock_monitor
   logic [NUM_CHANNELS-1:0][SCHEDULE_STEP_W-1:0] freq_step;
   logic [NUM_CHANNELS-1:0][STEP_COUNT_W-1:0] step_count;
   logic [NUM_CHANNELS-1:0][RESEED_WINDOWS_W-1:0] false_run;
+  logic [NUM_CHANNELS-1:0][REFINE_WINDOWS_W-1:0] refine_run;
   logic [NUM_CHANNELS-1:0] probe_running;
   probe_select_e [NUM_CHANNELS-1:0] probe_select;
   logic [NUM_CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_length;
@@ -109,6 +110,7 @@ module pg_lock_monitor
   logic [SCHEDULE_STEP_W-1:0] freq_step_s1;
   logic [STEP_COUNT_W-1:0] step_count_s1;
   logic [RESEED_WINDOWS_W-1:0] false_run_s1;
+  logic [REFINE_WINDOWS_W-1:0] refine_run_s1;
   logic errors_valid_s1;
   errors_t errors_s1;
   logic probe_running_s1;
@@ -144,6 +146,14 @@ module pg_lock_monitor
         step_count_s1   <= step_count[det_loop_job.channel];
         false_run_s1    <= false_run[det_loop_job.channel];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refine_run_s1 <= '0;
+    end else if (det_loop_valid) begin
+      refine_run_s1 <= entry_context_start ? '0 : refine_run[det_loop_job.channel];
     end
   end
 
@@ -203,15 +213,25 @@ module pg_lock_monitor
   logic [STEP_COUNT_W-1:0] step_count_s2;
   logic [STEP_COUNT_W-1:0] step_count_inc_s2;
   logic [RESEED_WINDOWS_W-1:0] false_run_s2;
+  logic [REFINE_WINDOWS_W-1:0] refine_run_s2;
   logic [SCHEDULE_STEP_W-1:0] schedule_steps_s2;
   logic [SCHEDULE_SHIFT_W-1:0] schedule_length_shift_s2;
   logic [SCHEDULE_LENGTH_W-1:0] schedule_step_length_s2;
 
   assign schedule_cfg = regs_active_cfg[channel_s1];
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_counted_s2 <= 1'b0;
+      refine_run_s2   <= '0;
+    end else if (valid_s1) begin
+      step_counted_s2 <= step_counted_s1;
+      refine_run_s2   <= refine_run_s1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      step_counted_s2          <= step_counted_s1;
       freq_step_s2             <= freq_step_s1;
       step_count_s2            <= step_count_s1;
       step_count_inc_s2        <= step_count_s1 + 1'b1;
@@ -278,20 +298,31 @@ module pg_lock_monitor
   logic [STEP_COUNT_W-1:0] step_count_s3;
   logic [STEP_COUNT_W-1:0] step_count_inc_s3;
   logic [RESEED_WINDOWS_W-1:0] false_run_s3;
+  logic [REFINE_WINDOWS_W-1:0] refine_run_s3;
   logic step_below_last_s3;
   logic [STEP_EXPONENT_W-1:0] step_exponent_s3;
   logic [SCHEDULE_LENGTH_W-1:0] step_base_s3;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_counted_s3    <= 1'b0;
+      step_below_last_s3 <= 1'b0;
+      refine_run_s3      <= '0;
+    end else if (valid_s2) begin
+      step_counted_s3    <= step_counted_s2;
+      step_below_last_s3 <= freq_step_s2 < schedule_steps_s2;
+      refine_run_s3      <= refine_run_s2;
+    end
+  end
+
   // step length exponent and base, a zero length reads as one
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      step_counted_s3 <= step_counted_s2;
       freq_step_s3 <= freq_step_s2;
       step_count_s3 <= step_count_s2;
       step_count_inc_s3 <= step_count_inc_s2;
       false_run_s3 <= false_run_s2;
-      step_below_last_s3 <= freq_step_s2 < schedule_steps_s2;
-      step_exponent_s3   <= STEP_EXPONENT_W'(freq_step_s2)
+      step_exponent_s3 <= STEP_EXPONENT_W'(freq_step_s2)
           * STEP_EXPONENT_W'(schedule_length_shift_s2);
       if (schedule_step_length_s2 == '0) begin
         step_base_s3 <= SCHEDULE_LENGTH_W'(1);
@@ -344,6 +375,8 @@ module pg_lock_monitor
   logic [STEP_COUNT_W-1:0] step_count_s4;
   logic [STEP_COUNT_W-1:0] step_count_inc_s4;
   logic [RESEED_WINDOWS_W-1:0] false_run_s4;
+  logic [REFINE_WINDOWS_W-1:0] refine_run_s4;
+  logic refine_limit_s4;
   logic step_below_last_s4;
   logic [STEP_COUNT_W-1:0] step_length_s4;
   logic probe_running_s4;
@@ -377,15 +410,33 @@ module pg_lock_monitor
     end
   end
 
+  // refinement limit, none for a limit of zero
+  logic refine_limit_s3;
+
+  assign refine_limit_s3 = (magnitude_cfg.refine_windows != '0)
+      && (refine_run_s3 >= magnitude_cfg.refine_windows - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_counted_s4    <= 1'b0;
+      step_below_last_s4 <= 1'b0;
+      refine_run_s4      <= '0;
+      refine_limit_s4    <= 1'b0;
+    end else if (valid_s3) begin
+      step_counted_s4    <= step_counted_s3;
+      step_below_last_s4 <= step_below_last_s3;
+      refine_run_s4      <= refine_run_s3;
+      refine_limit_s4    <= refine_limit_s3;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      step_counted_s4    <= step_counted_s3;
-      freq_step_s4       <= freq_step_s3;
-      step_count_s4      <= step_count_s3;
-      step_count_inc_s4  <= step_count_inc_s3;
-      false_run_s4       <= false_run_s3;
-      step_below_last_s4 <= step_below_last_s3;
-      step_length_s4     <= STEP_COUNT_W'(step_base_s3) << step_exponent_s3;
+      freq_step_s4      <= freq_step_s3;
+      step_count_s4     <= step_count_s3;
+      step_count_inc_s4 <= step_count_inc_s3;
+      false_run_s4      <= false_run_s3;
+      step_length_s4    <= STEP_COUNT_W'(step_base_s3) << step_exponent_s3;
     end
   end
 
@@ -425,6 +476,8 @@ module pg_lock_monitor
   logic [STEP_COUNT_W-1:0] step_count_s5;
   logic [STEP_COUNT_W-1:0] step_count_inc_s5;
   logic [RESEED_WINDOWS_W-1:0] false_run_s5;
+  logic [REFINE_WINDOWS_W-1:0] refine_run_s5;
+  logic refine_limit_s5;
   logic step_below_last_s5;
   logic step_full_s5;
   logic step_done_s5;
@@ -451,17 +504,31 @@ module pg_lock_monitor
   end
 
   // step length reached before and after this job's count
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      reseed_windows_s5  <= reseed_windows_s4;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_counted_s5    <= 1'b0;
+      step_below_last_s5 <= 1'b0;
+      step_full_s5       <= 1'b0;
+      step_done_s5       <= 1'b0;
+      refine_run_s5      <= '0;
+      refine_limit_s5    <= 1'b0;
+    end else if (valid_s4) begin
       step_counted_s5    <= step_counted_s4;
-      freq_step_s5       <= freq_step_s4;
-      step_count_s5      <= step_count_s4;
-      step_count_inc_s5  <= step_count_inc_s4;
-      false_run_s5       <= false_run_s4;
       step_below_last_s5 <= step_below_last_s4;
       step_full_s5       <= step_count_s4 >= step_length_s4;
       step_done_s5       <= step_count_inc_s4 >= step_length_s4;
+      refine_run_s5      <= refine_run_s4;
+      refine_limit_s5    <= refine_limit_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      reseed_windows_s5 <= reseed_windows_s4;
+      freq_step_s5      <= freq_step_s4;
+      step_count_s5     <= step_count_s4;
+      step_count_inc_s5 <= step_count_inc_s4;
+      false_run_s5      <= false_run_s4;
     end
   end
 
@@ -525,7 +592,10 @@ module pg_lock_monitor
           end
         end
         LOCK_FREQ_FINE: begin
-          if (false_lock_s5) begin
+          if (refine_limit_s5) begin
+            reseed_s5          = 1'b1;
+            lock_state_next_s5 = LOCK_FREQ_ACQ;
+          end else if (false_lock_s5) begin
             reseed_s5 = 1'b1;
           end else if (freq_good_s5) begin
             lock_state_next_s5 = LOCK_SYNC_ACQ;
@@ -539,6 +609,9 @@ module pg_lock_monitor
           end else if (timing_good_s5 && phase_good_s5) begin
             lock_state_next_s5 = LOCK_TRACK;
             lock_event_s5      = 1'b1;
+          end else if (refine_limit_s5) begin
+            reseed_s5          = 1'b1;
+            lock_state_next_s5 = LOCK_FREQ_ACQ;
           end else if (!phase_good_s5) begin
             lock_state_next_s5 = LOCK_FREQ_FINE;
           end
@@ -560,10 +633,17 @@ module pg_lock_monitor
     end
   end
 
-  // schedule restart and false-lock run
+  // schedule restart, false-lock run and refinement run
   logic [SCHEDULE_STEP_W-1:0] freq_step_next_s5;
   logic [STEP_COUNT_W-1:0] step_count_next_s5;
   logic [RESEED_WINDOWS_W-1:0] false_run_next_s5;
+  logic refining_s5;
+  logic refining_next_s5;
+  logic [REFINE_WINDOWS_W-1:0] refine_run_next_s5;
+
+  assign refining_s5 = (lock_state_s5 == LOCK_FREQ_FINE) || (lock_state_s5 == LOCK_SYNC_ACQ);
+  assign refining_next_s5 = (lock_state_next_s5 == LOCK_FREQ_FINE)
+      || (lock_state_next_s5 == LOCK_SYNC_ACQ);
 
   always_comb begin
     freq_step_next_s5  = freq_step_advanced_s5;
@@ -583,6 +663,15 @@ module pg_lock_monitor
         false_run_next_s5 = false_run_s5 - 1'b1;
       end
     end
+
+    refine_run_next_s5 = refine_run_s5;
+    if (judge_s5) begin
+      if (!refining_s5 || !refining_next_s5) begin
+        refine_run_next_s5 = '0;
+      end else if (refine_run_s5 != '1) begin
+        refine_run_next_s5 = refine_run_s5 + 1'b1;
+      end
+    end
   end
 
   channel_t channel_s6;
@@ -600,12 +689,21 @@ module pg_lock_monitor
   logic [SCHEDULE_STEP_W-1:0] freq_step_s6;
   logic [STEP_COUNT_W-1:0] step_count_s6;
   logic [RESEED_WINDOWS_W-1:0] false_run_s6;
+  logic [REFINE_WINDOWS_W-1:0] refine_run_s6;
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
       freq_step_s6  <= freq_step_next_s5;
       step_count_s6 <= step_count_next_s5;
       false_run_s6  <= false_run_next_s5;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refine_run_s6 <= '0;
+    end else if (valid_s5) begin
+      refine_run_s6 <= refine_run_next_s5;
     end
   end
 
@@ -643,6 +741,7 @@ module pg_lock_monitor
       freq_step     <= '0;
       step_count    <= '0;
       false_run     <= '0;
+      refine_run    <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         // a commit keeps the step count and holds the step within the new
@@ -660,9 +759,11 @@ module pg_lock_monitor
         end
 
         if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
-          false_run[c] <= '0;
+          false_run[c]  <= '0;
+          refine_run[c] <= '0;
         end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
-          false_run[c] <= false_run_s6;
+          false_run[c]  <= false_run_s6;
+          refine_run[c] <= refine_run_s6;
         end
 
         if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin

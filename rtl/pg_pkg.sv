@@ -81,6 +81,7 @@ package pg_pkg;
   localparam logic [31:0] FALSE_HIGH_RESET = 32'h7FFF_FFFF;
   localparam logic [31:0] FALSE_LOW_RESET = 32'h8000_0000;
   localparam int unsigned RESEED_WINDOWS_W = 2;
+  localparam int unsigned REFINE_WINDOWS_W = 4;
   localparam int unsigned PROBE_SUM_W = 48;
   localparam int unsigned PROBE_COUNT_W = 16;
 
@@ -182,6 +183,7 @@ package pg_pkg;
     gain_pair_t gain_phase_int;
     logic [15:0] lock_window;
     logic [RESEED_WINDOWS_W-1:0] reseed_windows;
+    logic [REFINE_WINDOWS_W-1:0] refine_windows;
     logic [ERR_W+7:0] freq_threshold;
     logic [ERR_W+7:0] timing_threshold;
     logic [ERR_W+7:0] phase_threshold;

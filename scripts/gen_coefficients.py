@@ -39,8 +39,10 @@ LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3
 # above which and at or below which a window shows false lock, None for no
 # limit on that side.
 # reseed_windows, where given, is the run of false-lock windows that re-seeds
-# from tracking, otherwise 1. schedule, where given, is the frequency gain
-# schedule (steps, step_shift, length_shift, step_length), otherwise none.
+# from tracking, otherwise 1. refine_windows is the number of judged windows
+# in states 3 and 1 after which a channel is re-seeded back to state 0.
+# schedule, where given, is the frequency gain schedule (steps, step_shift,
+# length_shift, step_length), otherwise none.
 # phase2, where given, replaces phase for the second-order gains. jump, where
 # given, is the re-seed jump in symbols, otherwise it is one input sample.
 # The phase loop oscillates above about 5e-2 because of its delay of about
@@ -50,12 +52,13 @@ LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3
 TUNING = {
     "gmsk": dict(
         coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 5e-4), phase=(3e-2, 1e-2), window=256,
-                      freq_level=350, phase_level=2500, timing_limit=0.1, false_level=None),
+                      freq_level=350, phase_level=2500, timing_limit=0.1, false_level=None, refine_windows=15),
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(5e-3, 5e-4), window=256,
-                         freq_level=50, timing_limit=0.1, false_level=None)),
+                         freq_level=50, timing_limit=0.1, false_level=None, refine_windows=15)),
     "2rc_h14": dict(
         coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=256,
-                      freq_level=75, phase_level=1200, timing_limit=0.1, false_level=None, schedule=(1, 3, 0, 300)),
+                      freq_level=75, phase_level=1200, timing_limit=0.1, false_level=None, schedule=(1, 3, 0, 300),
+                      refine_windows=15),
         # The noncoherent TED has a second stable zero near -0.37 symbol. With pulses 0 to 2
         # in the TED that zero sits where the monitor on pulse 0 is not zero, so the monitor
         # sees it, and a half-symbol jump lands in the pull-in range of the true zero.
@@ -64,7 +67,8 @@ TUNING = {
         # symbol at 5e-3, far beyond the 0.01 that vq can pull in from, so both frequency
         # bandwidths are lower and the window is longer than for GMSK.
         noncoherent=dict(timing=(1e-2, 1e-3), freq=(1e-3, 2e-4), window=1792,
-                         freq_level=100, timing_limit=0.0043, false_band=(40, -28), reseed_windows=3, jump=0.5)),
+                         freq_level=100, timing_limit=0.0043, false_band=(40, -28), reseed_windows=3, jump=0.5,
+                         refine_windows=15)),
     # The false-lock monitor of 3RC needs pulse 1 and a long window. The 3RC FDD
     # jitters by 0.09 cycles per symbol at 5e-3 from its own pattern noise, far
     # beyond the pull-in of the phase loop, so it runs at 2e-5 in every state and
@@ -74,9 +78,10 @@ TUNING = {
     "3rc_h12": dict(
         coherent=dict(timing=(2e-2, 1e-3), freq=(2e-5, 2e-5), phase=(4e-2, 1e-2), phase2=(2e-2, 1e-2),
                       window=4096,
-                      freq_level=8, phase_level=9500, timing_limit=0.1, false_level=80),
+                      freq_level=8, phase_level=9500, timing_limit=0.1, false_level=80, refine_windows=15),
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(2e-5, 2e-5), window=4096,
-                         freq_level=2, timing_limit=0.1, false_band=(45, -60), reseed_windows=3)),
+                         freq_level=2, timing_limit=0.1, false_band=(45, -60), reseed_windows=3,
+                         refine_windows=15)),
 }
 
 # Weight of the quadrature parts of c_ref and c_phase, 3 fraction bits. For
@@ -712,6 +717,8 @@ def build_mode(name, outdir, log):
                  "with 0x80000000 waiving the condition, threshold_false_high and threshold_false_low "
                  "the signed false-lock band (0x7fffffff and 0x80000000 for none); reseed_windows the "
                  "false-lock windows in a row that re-seed from tracking (LOCK_WINDOW bits 17:16); "
+                 "refine_windows the judged windows in states 3 and 1 after which a channel is re-seeded "
+                 "back to state 0, 0 for no limit (LOCK_WINDOW bits 23:20); "
                  "freq_schedule the FREQ_SCHEDULE register value; reseed_jump in input samples (16 fraction "
                  "bits); *_nc keys for the noncoherent build, whose "
                  "frequency loop runs on vq in states 1 and 2 at the tracking gain, which gives it "
@@ -811,6 +818,7 @@ def build_mode(name, outdir, log):
         lines.append("threshold_false_high%s %s" % (suffix, register_text(high)))
         lines.append("threshold_false_low%s %s" % (suffix, register_text(low)))
         lines.append("reseed_windows%s %d" % (suffix, tuning.get("reseed_windows", 1)))
+        lines.append("refine_windows%s %d" % (suffix, tuning["refine_windows"]))
         lines.append("freq_schedule%s 0x%08x" % (suffix, freq_schedule(tuning.get("schedule"))))
 
     write_profile(os.path.join(outdir, "profile_%s.txt" % name), words, name)

@@ -24,10 +24,15 @@ module pg_lock_monitor_checker
     input logic        [    STEP_COUNT_W-1:0]                       step_count_s5,
     input logic        [    STEP_COUNT_W-1:0]                       step_count_next_s5,
     input logic        [RESEED_WINDOWS_W-1:0]                       false_run_s5,
+    input logic        [REFINE_WINDOWS_W-1:0]                       refine_run_s5,
+    input logic        [REFINE_WINDOWS_W-1:0]                       refine_run_next_s5,
     input lock_state_e                                              lock_state_s5,
     input lock_state_e                                              lock_state_next_s5,
     input logic                                                     reseed_s5,
     input logic                                                     false_lock_s5,
+    input logic                                                     freq_good_s5,
+    input logic                                                     timing_good_s5,
+    input logic                                                     phase_good_s5,
     input logic                                                     lock_event_s5,
     input logic                                                     loss_event_s5,
     input logic        [       HOLDOFF_W-1:0]                       holdoff_s6,
@@ -38,7 +43,8 @@ module pg_lock_monitor_checker
     input lock_state_e [    NUM_CHANNELS-1:0]                       lock_state,
     input logic        [    NUM_CHANNELS-1:0][ SCHEDULE_STEP_W-1:0] freq_step,
     input logic        [    NUM_CHANNELS-1:0][    STEP_COUNT_W-1:0] step_count,
-    input logic        [    NUM_CHANNELS-1:0][RESEED_WINDOWS_W-1:0] false_run
+    input logic        [    NUM_CHANNELS-1:0][RESEED_WINDOWS_W-1:0] false_run,
+    input logic        [    NUM_CHANNELS-1:0][REFINE_WINDOWS_W-1:0] refine_run
 );
 
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_JOBS = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS);
@@ -54,7 +60,8 @@ module pg_lock_monitor_checker
 
   reseed_only_on_false_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (valid_s5 && reseed_s5) |-> (false_lock_s5 && (lock_state_s5 != LOCK_FREQ_ACQ)));
+    (valid_s5 && reseed_s5 && (lock_state_next_s5 != LOCK_FREQ_ACQ))
+      |-> (false_lock_s5 && (lock_state_s5 != LOCK_FREQ_ACQ)));
 
   // frequency gain schedule
   chan_cfg_t judged_cfg;
@@ -127,6 +134,75 @@ module pg_lock_monitor_checker
     (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_TRACK) && false_lock_s5)
       |-> (reseed_s5 == (run_after_s5 >= (RESEED_WINDOWS_W + 1)'(reseed_windows_s5))));
 
+  // refinement run, kept here from the judged windows alone
+  logic [NUM_CHANNELS-1:0][REFINE_WINDOWS_W-1:0] expected_refine;
+  logic refining_s5;
+  logic refining_next_s5;
+  logic refine_limit_hit_s5;
+
+  assign refining_s5 = (lock_state_s5 == LOCK_FREQ_FINE) || (lock_state_s5 == LOCK_SYNC_ACQ);
+  assign refining_next_s5 = (lock_state_next_s5 == LOCK_FREQ_FINE)
+      || (lock_state_next_s5 == LOCK_SYNC_ACQ);
+  assign refine_limit_hit_s5 = (judged_cfg.refine_windows != '0)
+      && ({1'b0, expected_refine[channel_s5]} + 1'b1
+          >= {1'b0, judged_cfg.refine_windows});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_refine <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (loop_monitor_context_start[c] || commit_applied_r1[c]) begin
+          expected_refine[c] <= '0;
+        end else if (valid_s5 && judge_s5 && (channel_s5 == channel_t'(c))) begin
+          if (!refining_s5 || !refining_next_s5) begin
+            expected_refine[c] <= '0;
+          end else if (expected_refine[c] != 4'd15) begin
+            expected_refine[c] <= expected_refine[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  refine_run_read_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s5 |-> (refine_run_s5 == expected_refine[channel_s5]));
+
+  refine_run_held_between_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && !judge_s5) |-> (refine_run_next_s5 == refine_run_s5));
+
+  refine_run_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && (refine_run_s5 == 4'd15)) |-> (refine_run_next_s5 inside {4'd0, 4'd15}));
+
+  refinement_limit_in_frequency_refinement :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_FREQ_FINE) && refine_limit_hit_s5)
+      |-> (reseed_s5 && (lock_state_next_s5 == LOCK_FREQ_ACQ)));
+
+  refinement_limit_in_sync_acquisition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_SYNC_ACQ) && refine_limit_hit_s5
+     && !false_lock_s5 && freq_good_s5 && !(timing_good_s5 && phase_good_s5))
+      |-> (reseed_s5 && (lock_state_next_s5 == LOCK_FREQ_ACQ)));
+
+  // state 3 has no other way to state 0, and state 1 none with a re-seed
+  fall_back_from_refinement_only_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && (lock_state_s5 == LOCK_FREQ_FINE) && (lock_state_next_s5 == LOCK_FREQ_ACQ))
+      |-> (refine_limit_hit_s5 && reseed_s5));
+
+  reseed_to_frequency_acquisition_only_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && reseed_s5 && (lock_state_next_s5 == LOCK_FREQ_ACQ))
+      |-> (refining_s5 && refine_limit_hit_s5));
+
+  fall_back_restarts_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && fall_back_s5) |-> ((freq_step_next_s5 == '0) && (step_count_next_s5 == '0)));
+
   // hold-off
   holdoff_after_reseed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,6 +237,14 @@ module pg_lock_monitor_checker
     run_only_in_tracking :
     assert property (@(posedge clk) disable iff (!rst_n)
       (lock_state[c] != LOCK_TRACK) |-> (false_run[c] == '0));
+
+    refine_run_only_in_refinement :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((lock_state[c] == LOCK_FREQ_ACQ) || (lock_state[c] == LOCK_TRACK)) |-> (refine_run[c] == '0));
+
+    start_and_commit_clear_refine_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (loop_monitor_context_start[c] || commit_applied_r1[c]) |=> (refine_run[c] == '0));
   end
 
 endmodule
@@ -189,10 +273,15 @@ bind pg_lock_monitor pg_lock_monitor_checker #(
     .step_count_s5             (step_count_s5),
     .step_count_next_s5        (step_count_next_s5),
     .false_run_s5              (false_run_s5),
+    .refine_run_s5             (refine_run_s5),
+    .refine_run_next_s5        (refine_run_next_s5),
     .lock_state_s5             (lock_state_s5),
     .lock_state_next_s5        (lock_state_next_s5),
     .reseed_s5                 (reseed_s5),
     .false_lock_s5             (false_lock_s5),
+    .freq_good_s5              (freq_good_s5),
+    .timing_good_s5            (timing_good_s5),
+    .phase_good_s5             (phase_good_s5),
     .lock_event_s5             (lock_event_s5),
     .loss_event_s5             (loss_event_s5),
     .holdoff_s6                (holdoff_s6),
@@ -203,5 +292,6 @@ bind pg_lock_monitor pg_lock_monitor_checker #(
     .lock_state                (lock_state),
     .freq_step                 (freq_step),
     .step_count                (step_count),
-    .false_run                 (false_run)
+    .false_run                 (false_run),
+    .refine_run                (refine_run)
 );

@@ -43,7 +43,7 @@ module pg_loop_filters_checker
   function automatic logic legal_transition(input logic [1:0] from, input logic [1:0] to);
     unique case (from)
       2'(LOCK_FREQ_ACQ): return to == 2'(LOCK_FREQ_FINE);
-      2'(LOCK_FREQ_FINE): return to == 2'(LOCK_SYNC_ACQ);
+      2'(LOCK_FREQ_FINE): return (to == 2'(LOCK_SYNC_ACQ)) || (to == 2'(LOCK_FREQ_ACQ));
       2'(LOCK_SYNC_ACQ): return to != 2'(LOCK_SYNC_ACQ);
       2'(LOCK_TRACK): return (to == 2'(LOCK_SYNC_ACQ)) || (to == 2'(LOCK_FREQ_ACQ));
     endcase

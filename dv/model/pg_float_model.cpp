@@ -197,6 +197,9 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
   const std::string reseed = "reseed_windows" + build;
   c.reseed_windows = loop.has(reseed) ? static_cast<int>(loop.number(reseed)) : 1;
   if (c.reseed_windows < 0 || c.reseed_windows > 3) throw std::runtime_error("reseed_windows out of range");
+  const std::string refine = "refine_windows" + build;
+  c.refine_windows = loop.has(refine) ? static_cast<int>(loop.number(refine)) : 0;
+  if (c.refine_windows < 0 || c.refine_windows > 15) throw std::runtime_error("refine_windows out of range");
 
   const std::string schedule_key = "freq_schedule" + build;
   auto schedule = static_cast<uint32_t>(loop.has(schedule_key) ? loop.number(schedule_key) : 0.0);
@@ -435,14 +438,19 @@ void FloatModel::run_job(double position, int64_t highest) {
       bool false_lock =
           (sum_monitor_ >= config_.false_high || sum_monitor_ <= config_.false_low) && timing_good;
       const int needed = std::max(config_.reseed_windows, 1);
+      const bool at_limit = config_.refine_windows != 0 && refine_run_ + 1 >= config_.refine_windows;
       int run = 0;
       if (lock_ == 0) {
         if (schedule_complete()) lock_ = 3;
       } else if (lock_ == 3) {
-        if (false_lock)
+        if (at_limit) {
           reseed = true;
-        else if (frequency_good)
+          lock_ = 0;
+        } else if (false_lock) {
+          reseed = true;
+        } else if (frequency_good) {
           lock_ = 1;
+        }
       } else if (lock_ == 1) {
         if (false_lock) {
           reseed = true;
@@ -451,6 +459,9 @@ void FloatModel::run_job(double position, int64_t highest) {
         } else if (timing_good && phase_good) {
           lock_ = 2;
           ++lock_events_;
+        } else if (at_limit) {
+          reseed = true;
+          lock_ = 0;
         } else if (!phase_good) {
           lock_ = 3;
         }
@@ -470,6 +481,8 @@ void FloatModel::run_job(double position, int64_t highest) {
         }
       }
       false_run_ = run;
+      const bool refining = (state == 3 || state == 1) && (lock_ == 3 || lock_ == 1);
+      refine_run_ = refining ? std::min(refine_run_ + 1, 15) : 0;
       if (lock_ == 0 && state != 0) {
         schedule_step_ = 0;
         schedule_count_ = 0;

@@ -67,6 +67,7 @@ struct FloatConfig {
   double false_high = 2147483647.0;
   double false_low = -2147483648.0;
   int reseed_windows = 1;
+  int refine_windows = 0;  // 0 sets no limit
   double reseed_jump = 0.0;  // input samples
 
   // frequency gain schedule of state 0, FREQ_SCHEDULE fields
@@ -128,6 +129,7 @@ class FloatModel {
   uint64_t loss_events() const { return loss_events_; }
   uint64_t false_locks() const { return false_locks_; }
   int schedule_step() const { return schedule_step_; }
+  int refine_run() const { return refine_run_; }
 
  private:
   struct LoopOut {
@@ -182,6 +184,7 @@ class FloatModel {
   int schedule_step_ = 0;
   uint64_t schedule_count_ = 0;
   int false_run_ = 0;
+  int refine_run_ = 0;
   double sum_reference_ = 0.0;
   double sum_timing_ = 0.0;
   double sum_phase_ = 0.0;

@@ -126,16 +126,20 @@ LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Conf
 }
 
 Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete, unsigned run,
-                unsigned reseed_windows) {
+                unsigned reseed_windows, unsigned refine_run, unsigned refine_windows) {
   Judgement j;
   j.state = state;
   const unsigned windows = reseed_windows ? reseed_windows : 1;
+  const bool at_limit = refine_windows != 0 && refine_run + 1 >= refine_windows;
   switch (state) {
     case 0:
       if (schedule_complete) j.state = 3;
       break;
     case 3:
-      if (c.false_lock) {
+      if (at_limit) {
+        j.reseed = true;
+        j.state = 0;
+      } else if (c.false_lock) {
         j.reseed = true;
       } else if (c.frequency_good) {
         j.state = 1;
@@ -149,6 +153,9 @@ Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete,
       } else if (c.timing_good && c.phase_good) {
         j.state = 2;
         j.lock = true;
+      } else if (at_limit) {
+        j.reseed = true;
+        j.state = 0;
       } else if (!c.phase_good) {
         j.state = 3;
       }
@@ -171,6 +178,8 @@ Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete,
     j.run = c.false_lock ? run + 1 : (run ? run - 1 : 0);
   else
     j.run = 0;
+  const auto refining = [](unsigned s) { return s == 3 || s == 1; };
+  j.refine_run = refining(state) && refining(j.state) ? std::min(15u, refine_run + 1) : 0;
   return j;
 }
 
@@ -211,7 +220,7 @@ std::string Profile::check() const {
 uint32_t register_mask(unsigned index) {
   static const std::array<uint32_t, CONFIG_REGISTERS> mask = {
       0x0F1FFFF7u, 0x0000FFFFu, 0x0000FFFFu, 0xFFFFFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu,
-      0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x0003FFFFu, 0xFFFFFFFFu,
+      0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x00F3FFFFu, 0xFFFFFFFFu,
       0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u, 0xFFFFFFFFu, 0xFFFF0337u};
   return index < CONFIG_REGISTERS ? mask[index] : 0;
 }
@@ -515,13 +524,15 @@ bool ChannelModel::monitor(const Errors &errors, bool valid, JobTrace &job_trace
   sums_ = WindowSums{};
   window_count_ = 0;
   const Judgement result =
-      judge(lock_, job_trace.conditions, schedule_complete(), false_run_, config_.reseed_windows());
+      judge(lock_, job_trace.conditions, schedule_complete(), false_run_, config_.reseed_windows(), refine_run_,
+            config_.refine_windows());
   if (result.state == 0 && lock_ != 0) {
     step_index_ = 0;
     step_count_ = 0;
   }
   lock_ = result.state;
   false_run_ = result.run;
+  refine_run_ = result.refine_run;
   locks_ += result.lock;
   losses_ += result.loss;
   if (result.reseed) {
@@ -613,6 +624,7 @@ void ChannelModel::commit(const Config &config) {
   window_count_ = 0;
   step_index_ = std::min(step_index_, config_.freq_steps());
   false_run_ = 0;
+  refine_run_ = 0;
   if (config_.probe_enable()) start_probe();
 }
 
@@ -675,6 +687,7 @@ bool ChannelModel::step() {
   const unsigned step = step_index_;
   const uint64_t count = step_count_;
   const unsigned run = false_run_;
+  const unsigned refine = refine_run_;
   const bool probing = probe_running_;
   const bool reseed = monitor(errors, valid, job_trace);
   const LoopOutputs out = loops(lock, step, errors, valid, reseed);
@@ -692,6 +705,7 @@ bool ChannelModel::step() {
   job_trace.schedule_step = step;
   job_trace.step_count = count;
   job_trace.false_run = run;
+  job_trace.refine_run = refine;
   job_trace.reseed = reseed;
   job_trace.loop = out;
   if (trace_on_) trace_.push_back(job_trace);

@@ -102,6 +102,7 @@ struct Config {
   uint32_t lock_window() const { return reg[REG_LOCK_WINDOW] & 0xFFFF; }
   unsigned reseed_windows() const { return (reg[REG_LOCK_WINDOW] >> 16) & 3; }
   unsigned reseed_run_length() const { return reseed_windows() ? reseed_windows() : 1; }
+  unsigned refine_windows() const { return (reg[REG_LOCK_WINDOW] >> 20) & 15; }
   int32_t false_high() const { return int32_t(reg[REG_FALSE_HIGH]); }
   int32_t false_low() const { return int32_t(reg[REG_FALSE_LOW]); }
   uint32_t reseed_jump() const { return reg[REG_RESEED_JUMP] & 0x7FFFF; }
@@ -169,15 +170,16 @@ struct Judgement {
   bool loss = false;
   bool reseed = false;
   unsigned run = 0;
+  unsigned refine_run = 0;
 };
 
 int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq, unsigned weight);
 int64_t quadrature_correlation(const Cplx &reference, int64_t yi, int64_t yq);
 int64_t phase_coherence(int64_t ci, int64_t cq, unsigned weight);
 LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Config &config);
-// reseed_windows is the field as written, so zero counts as one
+// reseed_windows is the field as written, so zero counts as one, and refine_windows 0 sets no limit
 Judgement judge(unsigned state, const LockConditions &conditions, bool schedule_complete = true, unsigned run = 0,
-                unsigned reseed_windows = 1);
+                unsigned reseed_windows = 1, unsigned refine_run = 0, unsigned refine_windows = 0);
 // acquisition frequency gain with the shift of schedule step k
 uint32_t scheduled_gain(uint32_t gain_register, unsigned step, unsigned step_shift);
 
@@ -198,11 +200,12 @@ struct JobTrace {
   std::array<unsigned, 4> depth_one_angle{};
   Errors errors{};
   bool errors_valid = false;
-  // lock state, schedule step and false-lock run as the job reads them
+  // lock state, schedule step and runs as the job reads them
   unsigned lock_state = 0;
   unsigned schedule_step = 0;
   uint64_t step_count = 0;
   unsigned false_run = 0;
+  unsigned refine_run = 0;
   bool judged = false;
   WindowSums window{};
   LockConditions conditions{};
@@ -239,6 +242,7 @@ class ChannelModel {
   uint64_t step_count() const { return step_count_; }
   bool schedule_complete() const;
   unsigned false_run() const { return false_run_; }
+  unsigned refine_run() const { return refine_run_; }
   uint64_t slips() const { return slips_; }
   uint64_t locks() const { return locks_; }
   uint64_t losses() const { return losses_; }
@@ -310,6 +314,7 @@ class ChannelModel {
   unsigned step_index_ = 0;
   uint64_t step_count_ = 0;
   unsigned false_run_ = 0;
+  unsigned refine_run_ = 0;
 
   uint32_t nu_;
   uint32_t theta_ = 0;

@@ -792,7 +792,7 @@ void check_probe_freeze() {
 void check_new_fields() {
   Config config;
   config.write(0x30, 0xFFFFFFFFu);
-  expect("lock window mask", config.reg[REG_LOCK_WINDOW], 0x3FFFF);
+  expect("lock window mask", config.reg[REG_LOCK_WINDOW], 0x00F3FFFF);
   expect("reseed windows field", config.reseed_windows(), 3);
   expect("window beside the field", config.lock_window(), 0xFFFF);
   config.write(0x30, 64);
@@ -1264,6 +1264,236 @@ void check_schedule_events() {
   expect("context starts with no run", ChannelModel(true, config, profile).false_run(), 0);
 }
 
+// refinement run q against refine_windows, in the table and in a channel
+void check_refine_run() {
+  LockConditions stuck;
+  stuck.timing_good = stuck.phase_good = true;
+  LockConditions good = stuck;
+  good.frequency_good = true;
+  LockConditions falsely = stuck;
+  falsely.false_lock = true;
+  LockConditions unphased = good;
+  unphased.phase_good = false;
+  LockConditions untimed = good;
+  untimed.timing_good = false;
+
+  // a field of 0 leaves every row as it was
+  bool same = true;
+  for (unsigned state = 0; state < 4; ++state)
+    for (unsigned bits = 0; bits < 16; ++bits) {
+      LockConditions c;
+      c.frequency_good = bits & 1;
+      c.phase_good = bits & 2;
+      c.timing_good = bits & 4;
+      c.false_lock = bits & 8;
+      for (unsigned run = 0; run < 3; ++run)
+        for (unsigned refine = 0; refine < 16; ++refine) {
+          const Judgement before = judge(state, c, true, run, 3);
+          const Judgement after = judge(state, c, true, run, 3, refine, 0);
+          same &= before.state == after.state && before.lock == after.lock && before.loss == after.loss &&
+                  before.reseed == after.reseed && before.run == after.run;
+        }
+    }
+  expect_true("Q 0 leaves the table unchanged", same);
+  expect("Q 0 holds state 3", judge(3, stuck, true, 0, 1, 14, 0).state, 3);
+  expect("Q 0 counts q", judge(3, stuck, true, 0, 1, 14, 0).refine_run, 15);
+  expect("Q 0 q saturates at 15", judge(3, stuck, true, 0, 1, 15, 0).refine_run, 15);
+  expect("Q 0 saturated q holds state 3", judge(3, stuck, true, 0, 1, 15, 0).state, 3);
+  expect("Q 0 saturated q holds state 1", judge(1, untimed, true, 0, 1, 15, 0).state, 1);
+
+  // the limit row of state 3 comes first
+  Judgement j = judge(3, stuck, true, 0, 1, 0, 1);
+  expect("Q 1 first window state 0", j.state, 0);
+  expect("Q 1 first window re-seeds", j.reseed, 1);
+  expect("Q 1 first window no loss", j.loss, 0);
+  expect("Q 1 first window q cleared", j.refine_run, 0);
+  j = judge(3, stuck, true, 0, 1, 13, 15);
+  expect("Q 15 at q 13 holds state 3", j.state, 3);
+  expect("Q 15 at q 13 no re-seed", j.reseed, 0);
+  expect("Q 15 at q 13 counts q", j.refine_run, 14);
+  j = judge(3, stuck, true, 0, 1, 14, 15);
+  expect("Q 15 at q 14 state 0", j.state, 0);
+  expect("Q 15 at q 14 re-seeds", j.reseed, 1);
+  expect("Q 15 at q 14 q cleared", j.refine_run, 0);
+  expect("Q 2 at q 0 holds state 3", judge(3, stuck, true, 0, 1, 0, 2).state, 3);
+  expect("Q 2 beyond the limit state 0", judge(3, stuck, true, 0, 1, 7, 2).state, 0);
+  j = judge(3, good, true, 0, 1, 4, 5);
+  expect("frequency good at the limit state 0", j.state, 0);
+  expect("frequency good at the limit re-seeds", j.reseed, 1);
+  expect("frequency good at the limit q cleared", j.refine_run, 0);
+  j = judge(3, falsely, true, 0, 1, 4, 5);
+  expect("false lock at the limit state 0", j.state, 0);
+  expect("false lock at the limit one re-seed", j.reseed, 1);
+  expect("false lock at the limit q cleared", j.refine_run, 0);
+  j = judge(3, falsely, true, 0, 1, 3, 5);
+  expect("false lock below the limit re-seeds", j.reseed, 1);
+  expect("false lock below the limit holds state 3", j.state, 3);
+  expect("false lock below the limit counts q", j.refine_run, 4);
+  j = judge(3, good, true, 0, 1, 3, 5);
+  expect("frequency good below the limit state 1", j.state, 1);
+  expect("3 -> 1 counts q", j.refine_run, 4);
+
+  // state 1 checks the limit after the lock row
+  j = judge(1, good, true, 0, 1, 4, 5);
+  expect("lock at the limit state 2", j.state, 2);
+  expect("lock at the limit lock event", j.lock, 1);
+  expect("lock at the limit no re-seed", j.reseed, 0);
+  expect("lock at the limit q cleared", j.refine_run, 0);
+  j = judge(1, stuck, true, 0, 1, 4, 5);
+  expect("state 1 not frequency good at the limit state 0", j.state, 0);
+  expect("state 1 not frequency good at the limit no re-seed", j.reseed, 0);
+  j = judge(1, falsely, true, 0, 1, 4, 5);
+  expect("state 1 false lock at the limit re-seeds", j.reseed, 1);
+  expect("state 1 false lock at the limit holds state 1", j.state, 1);
+  expect("state 1 false lock at the limit counts q", j.refine_run, 5);
+  j = judge(1, unphased, true, 0, 1, 4, 5);
+  expect("state 1 not phase good at the limit state 0", j.state, 0);
+  expect("state 1 not phase good at the limit re-seeds", j.reseed, 1);
+  j = judge(1, untimed, true, 0, 1, 4, 5);
+  expect("state 1 not timing good at the limit state 0", j.state, 0);
+  expect("state 1 not timing good at the limit re-seeds", j.reseed, 1);
+  j = judge(1, unphased, true, 0, 1, 3, 5);
+  expect("1 -> 3 below the limit", j.state, 3);
+  expect("1 -> 3 counts q", j.refine_run, 4);
+  j = judge(1, untimed, true, 0, 1, 3, 5);
+  expect("state 1 held below the limit", j.state, 1);
+  expect("state 1 held counts q", j.refine_run, 4);
+
+  // other states clear q
+  expect("state 0 clears q", judge(0, stuck, true, 0, 1, 9, 2).refine_run, 0);
+  expect("state 0 ignores the limit", judge(0, stuck, false, 0, 1, 9, 2).reseed, 0);
+  expect("state 2 clears q", judge(2, good, true, 0, 1, 9, 2).refine_run, 0);
+  expect("state 2 ignores the limit", judge(2, good, true, 0, 1, 9, 2).state, 2);
+
+  // field and read-back
+  Config field;
+  field.write(REG_LOCK_WINDOW * 4, 0xFFFFFFFFu);
+  expect("LOCK_WINDOW reads back bits 23:20 and 17:0", field.reg[REG_LOCK_WINDOW], 0x00F3FFFF);
+  expect("refine_windows field", field.refine_windows(), 15);
+  field.write(REG_LOCK_WINDOW * 4, 64 | (2u << 16) | (9u << 20));
+  expect("refine_windows 9", field.refine_windows(), 9);
+  expect("reseed_windows beside it", field.reseed_windows(), 2);
+  expect("window beside it", field.lock_window(), 64);
+
+  // Constant input is never frequency good. Windows of 16 jobs end at jobs 24 + 16 m, and each
+  // re-seed delays the next window by the hold-off of 9.
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  const Profile profile = two_state_profile(0, entries);
+  Config config = threshold_config(0x7FFFFFFFu, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 16;
+  const auto run_channel = [&](const Config &start, unsigned jobs) {
+    ChannelModel model(true, start, profile);
+    model.set_trace(true);
+    feed_constant(model, 4 * jobs + 40, 20000, 6000);
+    while (model.jobs() < jobs) model.step();
+    return model;
+  };
+  for (unsigned limit : {1u, 2u, 15u}) {
+    Config limited = config;
+    limited.reg[REG_LOCK_WINDOW] |= limit << 20;
+    const ChannelModel model = run_channel(limited, 24 + 16 * (2 * limit + 2) + 2);
+    const auto &trace = model.trace();
+    const unsigned fall = 24 + 16 * limit;
+    const unsigned second = fall + 25 + 16 * limit;
+    const std::string name = "Q " + std::to_string(limit);
+    expect(name + " state 3 at job 25", trace[25].lock_state, 3);
+    bool counted = true;
+    for (unsigned m = 0; m < limit; ++m) counted &= trace[24 + 16 * m + 1].refine_run == m;
+    expect_true(name + " q counts the windows", counted);
+    expect(name + " state 3 at job " + std::to_string(fall), trace[fall].lock_state, 3);
+    expect(name + " re-seed at job " + std::to_string(fall), trace[fall].reseed, 1);
+    expect(name + " state 0 at job " + std::to_string(fall + 1), trace[fall + 1].lock_state, 0);
+    expect(name + " q cleared", trace[fall + 1].refine_run, 0);
+    expect(name + " state 0 until job " + std::to_string(fall + 25), trace[fall + 25].lock_state, 0);
+    expect(name + " state 3 again at job " + std::to_string(fall + 26), trace[fall + 26].lock_state, 3);
+    expect(name + " state 3 at job " + std::to_string(second), trace[second].lock_state, 3);
+    expect(name + " state 0 again at job " + std::to_string(second + 1), trace[second + 1].lock_state, 0);
+    expect(name + " two re-seeds", model.false_locks(), 2);
+    expect(name + " no loss", model.losses(), 0);
+  }
+  const ChannelModel unlimited = run_channel(config, 24 + 16 * 20 + 2);
+  bool held = true;
+  for (unsigned n = 25; n < unlimited.trace().size(); ++n) held &= unlimited.trace()[n].lock_state == 3;
+  expect_true("Q 0 stays in state 3 for 20 windows", held);
+  expect("Q 0 q saturated", unlimited.refine_run(), 15);
+  expect("Q 0 no re-seed", unlimited.false_locks(), 0);
+
+  // the schedule runs again after 3 -> 0, one step of 5 jobs after the first
+  Config scheduled = config;
+  scheduled.reg[REG_LOCK_WINDOW] |= 2u << 20;
+  scheduled.reg[REG_FREQ_SCHEDULE] = (5u << 16) | 1u;
+  ChannelModel model = run_channel(scheduled, 140);
+  expect("schedule steps and restarts", list(step_starts(model.trace())) == "14 57 71 114 128", 1);
+  expect("schedule state 0 at job 57", model.trace()[57].lock_state, 0);
+  expect("3 -> 0 clears the step", model.trace()[57].schedule_step, 0);
+  expect("3 -> 0 clears the step count", model.trace()[57].step_count, 0);
+  expect("hold-off after the fall keeps the count", model.trace()[66].step_count, 0);
+  expect("schedule step count again at job 70", model.trace()[70].step_count, 4);
+  expect("schedule state 3 again at job 82", model.trace()[82].lock_state, 3);
+  expect("schedule state 0 again at job 114", model.trace()[114].lock_state, 0);
+
+  // a false-lock window at the limit re-seeds once and falls back
+  Config band = config;
+  band.reg[REG_LOCK_WINDOW] |= 2u << 20;
+  set_false_magnitude(band, 0);
+  model = run_channel(band, 80);
+  expect("false lock below the limit re-seeds at job 40", model.trace()[40].reseed, 1);
+  expect("false lock below the limit q 1", model.trace()[41].refine_run, 1);
+  expect("false lock at the limit, state 3 at job 65", model.trace()[65].lock_state, 3);
+  expect("false lock at the limit, re-seed at job 65", model.trace()[65].reseed, 1);
+  expect("false lock at the limit, state 0 at job 66", model.trace()[66].lock_state, 0);
+  expect("false lock at the limit, two re-seeds", model.false_locks(), 2);
+
+  // phase never good, so the channel passes between states 3 and 1 and falls from state 1
+  Config unlocked = threshold_config(0, 0xFFFFFFFFu, 0x7FFFFFFFu, 0xFFFFFFFFu);
+  unlocked.reg[REG_LOCK_WINDOW] = 16 | (4u << 20);
+  model = run_channel(unlocked, 100);
+  expect("3 and 1, state 1 at job 41", model.trace()[41].lock_state, 1);
+  expect("3 and 1, state 3 at job 57", model.trace()[57].lock_state, 3);
+  expect("3 and 1, q 2 at job 57", model.trace()[57].refine_run, 2);
+  expect("3 and 1, state 1 at job 73", model.trace()[73].lock_state, 1);
+  expect("3 and 1, q 3 at job 73", model.trace()[73].refine_run, 3);
+  expect("3 and 1, re-seed from state 1 at job 88", model.trace()[88].reseed, 1);
+  expect("3 and 1, state 0 at job 89", model.trace()[89].lock_state, 0);
+  expect("3 and 1, no lock", model.locks(), 0);
+
+  // a commit restarts the run
+  Config committed = config;
+  committed.reg[REG_LOCK_WINDOW] |= 3u << 20;
+  model = ChannelModel(true, committed, profile);
+  model.set_trace(true);
+  feed_constant(model, 4 * 160, 20000, 6000);
+  while (model.jobs() < 60) model.step();
+  model.commit(committed);
+  while (model.jobs() < 150) model.step();
+  expect("q 2 before the commit", model.trace()[59].refine_run, 2);
+  expect("commit clears q", model.trace()[60].refine_run, 0);
+  expect("commit keeps state 3", model.trace()[60].lock_state, 3);
+  expect("no fall at job 73 after the commit", model.trace()[73].lock_state, 3);
+  expect("q 2 after job 100", model.trace()[101].refine_run, 2);
+  expect("state 3 at job 116", model.trace()[116].lock_state, 3);
+  expect("state 0 three windows after the commit", model.trace()[117].lock_state, 0);
+
+  // a probe freezes the monitor, and its commit clears q
+  Config probed = config;
+  probed.reg[REG_LOCK_WINDOW] |= 2u << 20;
+  model = ChannelModel(true, probed, profile);
+  model.set_trace(true);
+  feed_constant(model, 4 * 160, 20000, 6000);
+  while (model.jobs() < 45) model.step();
+  probed.reg[REG_PROBE] = 1 | (20u << 16);
+  model.commit(probed);
+  while (model.jobs() < 150) model.step();
+  expect("q 1 before the probe", model.trace()[44].refine_run, 1);
+  expect("probe commit clears q", model.trace()[45].refine_run, 0);
+  expect("probe holds state 3 at job 72", model.trace()[73].lock_state, 3);
+  expect("q 1 after the first window after the probe", model.trace()[90].refine_run, 1);
+  expect("state 3 at job 105", model.trace()[105].lock_state, 3);
+  expect("state 0 two windows after the probe", model.trace()[106].lock_state, 0);
+
+  expect("context starts with no refinement run", ChannelModel(true, committed, profile).refine_run(), 0);
+}
+
 void check_random_run(bool coherent) {
   const unsigned entries[4][3] = {{0, 0, 12}, {1, 1, 4}, {0, 1, 4}, {1, 0, 12}};
   Config config = basic_config();
@@ -1311,6 +1541,7 @@ int main() {
   check_run_down();
   check_schedule();
   check_schedule_events();
+  check_refine_run();
   check_random_run(true);
   check_random_run(false);
   std::printf("%u passed, %u failed\n", passed, failed);

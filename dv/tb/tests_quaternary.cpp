@@ -83,7 +83,7 @@ const MonitorKey kMonitorKeys[] = {
 };
 
 bool monitor_key(const std::string &key) {
-  for (const char *prefix : {"threshold_", "lock_", "monitor_", "reseed_"})
+  for (const char *prefix : {"threshold_", "lock_", "monitor_", "reseed_", "refine_"})
     if (key.rfind(prefix, 0) == 0) return true;
   return false;
 }
@@ -96,7 +96,7 @@ void apply_monitor(const LoopSettings &loop, pg::Config &config) {
     bool known = false;
     for (const std::string base : {"monitor_pulse", "lock_window", "threshold_freq", "threshold_timing",
                                    "threshold_phase", "threshold_false", "threshold_false_high",
-                                   "threshold_false_low", "reseed_windows", "reseed_jump"})
+                                   "threshold_false_low", "reseed_windows", "refine_windows", "reseed_jump"})
       known |= entry.first == base || entry.first == base + "_nc";
     for (const std::string sps : {"sps4", "sps6", "sps8"}) known |= entry.first == "reseed_jump_nc_" + sps;
     if (!known) throw TestFailure("loop file monitor setting " + entry.first + " has no register in this test");
@@ -125,13 +125,15 @@ void apply_monitor(const LoopSettings &loop, pg::Config &config) {
 }
 
 std::string monitor_text(const pg::Config &config) {
-  char text[200];
+  char text[320];
   std::snprintf(text, sizeof text,
                 "monitor pulse %u, LOCK_WINDOW %u, FREQ_THRESHOLD %u, TIMING_THRESHOLD %u, PHASE_THRESHOLD %u, "
-                "FALSE_HIGH %d, FALSE_LOW %d, re-seed run %u, FREQ_SCHEDULE 0x%08x, RESEED_JUMP 0x%x",
+                "FALSE_HIGH %d, FALSE_LOW %d, re-seed run %u, refinement limit %u, FREQ_SCHEDULE 0x%08x, "
+                "RESEED_JUMP 0x%x",
                 config.monitor_pulse(), config.lock_window(), config.reg[pg::REG_FREQ_THRESHOLD],
                 config.reg[pg::REG_TIMING_THRESHOLD], config.reg[pg::REG_PHASE_THRESHOLD],
-                config.false_high(), config.false_low(), config.reseed_run_length(), config.reg[pg::REG_FREQ_SCHEDULE],
+                config.false_high(), config.false_low(), config.reseed_run_length(), config.refine_windows(),
+                config.reg[pg::REG_FREQ_SCHEDULE],
                 config.reseed_jump());
   return text;
 }
@@ -169,8 +171,10 @@ Receiver ber_receiver(const ModeFiles &files, const Mode &mode) {
   // the double-precision model reads the monitor thresholds from the loop file on its own terms
   pg::FloatConfig &reference = receiver.reference;
   reference = pg::float_config(files.steps, 4, false, coherent_build);
-  if (reference.monitor_pulse != int(config.monitor_pulse()) || reference.lock_window != int(config.lock_window()))
-    throw TestFailure("monitor pulse or window differs between the register and double-precision settings");
+  if (reference.monitor_pulse != int(config.monitor_pulse()) || reference.lock_window != int(config.lock_window()) ||
+      reference.refine_windows != int(config.refine_windows()))
+    throw TestFailure("monitor pulse, window or refinement limit differs between the register and double-precision "
+                      "settings");
   reference.reseed_jump = config.reseed_jump() / 65536.0;
   reference.detect_mask = pulses;
   reference.ted_mask = ted;

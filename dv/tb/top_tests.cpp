@@ -49,7 +49,8 @@ std::string build_key(const LoopSettings &loop, const std::string &key) {
 }
 
 // A loop file written before the signed band gives the magnitude T, which is the band (T, -T), and
-// 0xFFFFFFFF, which is no false lock. It has no re-seed run, which is then one window, and no schedule.
+// 0xFFFFFFFF, which is no false lock. It has no re-seed run, which is then one window, no refinement
+// limit and no schedule.
 void apply_false_lock(const LoopSettings &loop, pg::Config &config) {
   if (loop.has(build_key(loop, "threshold_false_high"))) {
     config.reg[pg::REG_FALSE_HIGH] = loop.number(build_key(loop, "threshold_false_high"));
@@ -62,7 +63,9 @@ void apply_false_lock(const LoopSettings &loop, pg::Config &config) {
   }
   const std::string windows = build_key(loop, "reseed_windows");
   const uint32_t run = loop.has(windows) ? loop.number(windows) : 1;
-  config.reg[pg::REG_LOCK_WINDOW] = (config.reg[pg::REG_LOCK_WINDOW] & 0xFFFFu) | (run << 16);
+  const std::string refine = build_key(loop, "refine_windows");
+  const uint32_t limit = loop.has(refine) ? loop.number(refine) : 0;
+  config.reg[pg::REG_LOCK_WINDOW] = (config.reg[pg::REG_LOCK_WINDOW] & 0xFFFFu) | (run << 16) | (limit << 20);
   const std::string schedule = build_key(loop, "freq_schedule");
   config.reg[pg::REG_FREQ_SCHEDULE] = loop.has(schedule) ? loop.number(schedule) : 0;
 }

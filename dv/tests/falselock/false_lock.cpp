@@ -79,6 +79,7 @@ class LoopFile {
     if (found == values_.end()) throw std::runtime_error(path_ + " has no key " + key);
     return uint32_t(std::stoul(found->second, nullptr, 0));
   }
+  bool has(const std::string &key) const { return values_.count(key) != 0; }
 
  private:
   std::string path_;
@@ -100,7 +101,9 @@ Config receiver(const LoopFile &loop) {
 
   // the coherence thresholds of 3RC are waived, so only the timing threshold scales with the window
   const uint64_t file_window = loop.number("lock_window");
-  config.reg[REG_LOCK_WINDOW] = kWindow;
+  const uint32_t run = loop.has("reseed_windows") ? loop.number("reseed_windows") : 1;
+  const uint32_t limit = loop.has("refine_windows") ? loop.number("refine_windows") : 0;
+  config.reg[REG_LOCK_WINDOW] = kWindow | (run << 16) | (limit << 20);
   config.reg[REG_FREQ_THRESHOLD] = loop.number("threshold_freq");
   config.reg[REG_TIMING_THRESHOLD] = uint32_t(uint64_t(loop.number("threshold_timing")) * kWindow / file_window);
   config.reg[REG_PHASE_THRESHOLD] = loop.number("threshold_phase");
@@ -144,7 +147,7 @@ void measure() {
   const Config config = receiver(loop);
   std::printf("  quaternary 3RC h = 1/2, Es/N0 %.0f dB, %llu symbols a run, lock deadline %lld symbols\n", kEsN0,
               (unsigned long long)kSymbols, (long long)kDeadline);
-  std::printf("  CTRL 0x%08x, LOCK_WINDOW %u, TIMING_THRESHOLD %u, PHASE_THRESHOLD %u, FALSE_HIGH %d, "
+  std::printf("  CTRL 0x%08x, LOCK_WINDOW 0x%08x, TIMING_THRESHOLD %u, PHASE_THRESHOLD %u, FALSE_HIGH %d, "
               "FALSE_LOW %d, RESEED_JUMP 0x%x\n",
               config.reg[REG_CTRL], config.reg[REG_LOCK_WINDOW], config.reg[REG_TIMING_THRESHOLD],
               config.reg[REG_PHASE_THRESHOLD], config.false_high(), config.false_low(),

@@ -13,3 +13,19 @@ $(SIGNAL_BUILD)/test_signal: $(SIGNAL_SOURCES) $(SIGNAL_HEADERS)
 
 unit-signal: $(SIGNAL_BUILD)/test_signal
 	$(SIGNAL_BUILD)/test_signal dv/tests/cases $(KNOWN_ISSUES)
+
+.PHONY: signal-refine-stays
+
+$(SIGNAL_BUILD)/refine_stays: dv/tests/signal/refine_stays.cpp dv/tb/cpm_modulator.cpp dv/model/pg_float_model.cpp $(SIGNAL_HEADERS)
+	@mkdir -p $(SIGNAL_BUILD)
+	$(CXX) $(SIGNAL_CXXFLAGS) -Idv/tb -Idv/model -o $@ dv/tests/signal/refine_stays.cpp dv/tb/cpm_modulator.cpp dv/model/pg_float_model.cpp
+
+# Longest stays in states 3 and 1 of the runs that lock on the tuning seeds, with the refinement limit
+# off. The modes with a window of 1,792 or 4,096 symbols also run for 20 windows, because six windows
+# leave room for stays of only four.
+signal-refine-stays: $(SIGNAL_BUILD)/refine_stays
+	$(SIGNAL_BUILD)/refine_stays dv/tests/cases coherent
+	$(SIGNAL_BUILD)/refine_stays dv/tests/cases noncoherent
+	$(SIGNAL_BUILD)/refine_stays dv/tests/cases coherent 3rc_h12 20
+	$(SIGNAL_BUILD)/refine_stays dv/tests/cases noncoherent 2rc_h14 20
+	$(SIGNAL_BUILD)/refine_stays dv/tests/cases noncoherent 3rc_h12 20

@@ -52,6 +52,8 @@ Profile bit_true_profile(const std::string &path) {
 uint32_t word(const LoopSettings &loop, const std::string &key) { return uint32_t(loop.number(key)); }
 
 // two pulses detected, tracking gains in every lock state, frequency loop off
+// The frequency threshold is never met, so the channel stays in state 3 and both loops run. The
+// refinement limit stays 0 in both models to keep it there.
 Config bit_true_config(const LoopSettings &loop) {
   Config config;
   config.reg[REG_CTRL] = 1 | (word(loop, "detect_mask") << 4) | (word(loop, "ted_mask") << 8) |
@@ -81,6 +83,7 @@ FloatConfig reference_config(const LoopSettings &loop) {
   config.freq_gain = {0.0, 0.0};
   config.phint_gain = {0.0, 0.0};
   config.freq_threshold = 2147483647.0;
+  config.refine_windows = 0;
   config.false_high = 2147483647.0;
   config.false_low = -2147483648.0;
   return config;

@@ -110,6 +110,8 @@ void model_point(const Detector &detector, uint32_t ctrl, const Profile &profile
   float_cfg.freq_gain = {0.0, 0.0};
   float_cfg.phase_gain = {0.0, 0.0};
   float_cfg.phint_gain = {0.0, 0.0};
+  // an open loop never locks, and a re-seed at the refinement limit would move its timing
+  float_cfg.refine_windows = 0;
   FloatModel reference(float_profile, float_cfg);
 
   const uint64_t samples = 4 * (point.job + point.length + 16);

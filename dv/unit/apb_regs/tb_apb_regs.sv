@@ -54,6 +54,7 @@ module tb_apb_regs
     output logic [             7:0][20:0] view_gains,
     output logic [            15:0]       view_lock_window,
     output logic [             1:0]       view_reseed_windows,
+    output logic [             3:0]       view_refine_windows,
     output logic [             3:0][31:0] view_thresholds,
     output logic [            31:0]       view_false_low,
     output logic [            18:0]       view_reseed_jump,
@@ -151,6 +152,7 @@ module tb_apb_regs
   };
   assign view_lock_window = view.lock_window;
   assign view_reseed_windows = view.reseed_windows;
+  assign view_refine_windows = view.refine_windows;
   assign view_thresholds = {
     view.false_high, view.phase_threshold, view.timing_threshold, view.freq_threshold
   };

@@ -72,7 +72,7 @@ uint32_t get_field(const W& wide, int lsb, int width) {
 // configuration register masks and reset values, from the register map
 const uint32_t kConfigMask[kConfigWords] = {
     0x0F1FFFF7u, 0x0000FFFFu, 0x0000FFFFu, 0xFFFFFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu,
-    0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x0003FFFFu, 0xFFFFFFFFu,
+    0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x00F3FFFFu, 0xFFFFFFFFu,
     0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u, 0xFFFFFFFFu, 0xFFFF0337u};
 const uint32_t kConfigReset[kConfigWords] = {
     0, 0, 0x4000u, 0, 0, 0, 0, 0, 0, 0, 0, 0, 64, 0x7FFFFFFFu, 0, 0x7FFFFFFFu, 0x7FFFFFFFu, 0, 0, 0x80000000u, 0};
@@ -443,7 +443,12 @@ class Bench {
       expect_eq(get_field(top_->view_gains, 21 * g, 21), a[4 + g], "struct gain");
     }
     expect_eq(top_->view_lock_window, a[12] & PG_LOCK_WINDOW_MASK, "struct lock window");
-    expect_eq(top_->view_reseed_windows, a[12] >> PG_LOCK_WINDOW_RESEED_WINDOWS_SHIFT, "struct reseed windows");
+    expect_eq(top_->view_reseed_windows,
+              (a[12] & PG_LOCK_WINDOW_RESEED_WINDOWS_MASK) >> PG_LOCK_WINDOW_RESEED_WINDOWS_SHIFT,
+              "struct reseed windows");
+    expect_eq(top_->view_refine_windows,
+              (a[12] & PG_LOCK_WINDOW_REFINE_WINDOWS_MASK) >> PG_LOCK_WINDOW_REFINE_WINDOWS_SHIFT,
+              "struct refine windows");
     for (int t = 0; t < 4; ++t) {
       expect_eq(top_->view_thresholds[t], a[13 + t], "struct threshold");
     }
@@ -826,7 +831,7 @@ void test_lock_registers(Bench& b) {
     b.write_config(c, PG_CH_FALSE_HIGH / 4, pattern);
     b.write_config(c, kFalseLowWord, ~pattern);
     b.write_config(c, kScheduleWord, pattern);
-    expect_eq(b.read(base + PG_CH_LOCK_WINDOW), pattern & 0x0003FFFFu, "LOCK_WINDOW read-back");
+    expect_eq(b.read(base + PG_CH_LOCK_WINDOW), pattern & 0x00F3FFFFu, "LOCK_WINDOW read-back");
     expect_eq(b.read(base + PG_CH_FALSE_HIGH), pattern, "FALSE_HIGH read-back");
     expect_eq(b.read(base + PG_CH_FALSE_LOW), ~pattern, "FALSE_LOW read-back");
     expect_eq(b.read(base + PG_CH_FREQ_SCHEDULE), pattern & 0xFFFF0337u, "FREQ_SCHEDULE read-back");
@@ -867,6 +872,70 @@ void test_lock_registers(Bench& b) {
   b.check_channel(c);
   b.check_struct(c);
   result("false-lock band, re-seed run and schedule registers");
+}
+
+// refine_windows in LOCK_WINDOW bits 23:20
+uint32_t active_refine_windows(Bench& b, int c) {
+  b.top().view_channel = c;
+  b.top().eval();
+  return b.top().view_refine_windows;
+}
+
+void test_refine_windows(Bench& b) {
+  b.power_on();
+  const int c = 6;
+  const uint32_t address = PG_CHANNEL_ADDR(c) + PG_CH_LOCK_WINDOW;
+  expect_eq(b.read(address) & PG_LOCK_WINDOW_REFINE_WINDOWS_MASK, 0, "refine_windows reset");
+  expect_eq(active_refine_windows(b, c), 0, "active refine_windows reset");
+
+  // every value, with the reserved bits 31:24 and 19:18 written as ones
+  for (uint32_t q = 0; q < 16; ++q) {
+    b.write_config(c, PG_CH_LOCK_WINDOW / 4, 0xFF0C0000u | (q << 20) | (2u << 16) | 48u);
+    expect_eq(b.read(address), (q << 20) | (2u << 16) | 48u, "refine_windows read-back");
+    expect_eq(active_refine_windows(b, c), 0, "shadow write leaves the active field");
+  }
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, 0x00F00000u);
+  expect_eq(b.read(address), 0x00F00000u, "refine_windows alone");
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, 0xFF0FFFFFu);
+  expect_eq(b.read(address), 0x0003FFFFu, "reserved bits beside a zero field");
+  b.check_channel(c);
+  b.check_struct(c);
+
+  // enabling commit, then commits that keep the context
+  set_valid_config(b, c, 3000, 0x4000, 1);
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, (9u << 20) | 64u);
+  AdmissionOutcome out = b.admit(c);
+  expect(out.reason == PG_REASON_NONE && out.new_context, "enabling commit admitted");
+  b.commit_and_wait(c);
+  expect_eq(active_refine_windows(b, c), 9, "refine_windows committed");
+  b.check_channel(c);
+  b.check_struct(c);
+
+  const int starts = b.context_starts[c];
+  const uint32_t changes[] = {3u, 15u, 0u, 1u};
+  for (uint32_t q : changes) {
+    const uint32_t before = active_refine_windows(b, c);
+    b.write_config(c, PG_CH_LOCK_WINDOW / 4, (q << 20) | (1u << 16) | 200u);
+    expect_eq(active_refine_windows(b, c), before, "shadow held until the commit");
+    out = b.admit(c);
+    expect(out.reason == PG_REASON_NONE && !out.new_context, "refine_windows commit keeps the context");
+    b.commit_and_wait(c);
+    expect_eq(active_refine_windows(b, c), q, "refine_windows after the commit");
+    expect_eq(b.read(address), (q << 20) | (1u << 16) | 200u, "read-back after the commit");
+    b.check_channel(c);
+    b.check_struct(c);
+  }
+  expect_eq(b.context_starts[c], starts, "no context start on refine_windows");
+
+  // a refused commit leaves the active field
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, (7u << 20) | 15u);
+  out = b.admit(c);
+  expect_eq(out.reason, PG_REASON_LOCK_WINDOW, "model window reason");
+  b.commit_and_wait(c);
+  expect_eq(active_refine_windows(b, c), 1, "refused commit keeps refine_windows");
+  b.check_channel(c);
+  b.check_struct(c);
+  result("refinement limit field");
 }
 
 void expect_refusal(Bench& b, int c, uint32_t reason) {
@@ -1206,6 +1275,7 @@ int main(int argc, char** argv) {
   test_profiles(bench);
   test_commit_under_traffic(bench);
   test_lock_registers(bench);
+  test_refine_windows(bench);
   test_refusals(bench);
   test_reset_collision(bench);
   test_reset_boundary(bench);

@@ -71,7 +71,7 @@ struct Cfg {
   unsigned bm_shift = 0, symrate = 1000, sps = 0x4000;
   uint32_t freq_init = 0;
   Gain timing[2], freq[2], phase[2], phase_int[2];  // [0] acquisition, [1] tracking
-  unsigned window = 64, reseed_windows = 0;
+  unsigned window = 64, reseed_windows = 0, refine_windows = 0;
   uint32_t freq_th = 0, timing_th = 0, phase_th = 0;
   uint32_t false_high = 0x7fffffffu, false_low = 0x80000000u;
   unsigned jump = 0;
@@ -166,6 +166,7 @@ struct JobExpect {
   int lock_state_before = 0;
   int lock_state_after = 0;
   unsigned step_before = 0, run_before = 0, run_after = 0;
+  unsigned refine_after = 0;
   int64_t monitor_sum = 0;
   bool probe_running_after = false;
   bool probe_running_before = false;
@@ -185,7 +186,7 @@ struct ChannelModel {
   int64_t qi = 0, qq = 0;
   int lock_state = 0, holdoff = 9;
   unsigned count = 0;
-  unsigned step = 0, run = 0;
+  unsigned step = 0, run = 0, refine = 0;
   uint64_t step_count = 0;
   int64_t sums[4] = {0, 0, 0, 0};
   uint32_t nu = 0, theta = 0;
@@ -203,6 +204,7 @@ struct ChannelModel {
     holdoff = 9;
     count = 0;
     run = 0;
+    refine = 0;
     step = std::min(step, next.steps);
     for (auto &s : sums) s = 0;
     if (next.probe_enable || new_context) {
@@ -231,6 +233,7 @@ struct ChannelModel {
     step = 0;
     step_count = 0;
     run = 0;
+    refine = 0;
     for (auto &s : sums) s = 0;
     probe_running = false;
     context++;
@@ -254,6 +257,7 @@ struct ChannelModel {
       step = 0;
       step_count = 0;
       run = 0;
+      refine = 0;
       for (auto &s : sums) s = 0;
       nu = cfg.freq_init;
       theta = 0;
@@ -344,11 +348,15 @@ struct ChannelModel {
         const bool false_lock =
             (sums[3] >= int64_t(int32_t(cfg.false_high)) || sums[3] <= int64_t(int32_t(cfg.false_low))) && timing_good;
         const unsigned windows = cfg.reseed_windows == 0 ? 1 : cfg.reseed_windows;
+        const bool at_limit = cfg.refine_windows != 0 && refine + 1 >= cfg.refine_windows;
         const int judged_state = lock_state;
         if (lock_state == 0) {
           if (schedule_complete()) lock_state = 3;
         } else if (lock_state == 3) {
-          if (false_lock) {
+          if (at_limit) {
+            reseed = true;
+            lock_state = 0;
+          } else if (false_lock) {
             reseed = true;
           } else if (freq_good) {
             lock_state = 1;
@@ -361,6 +369,9 @@ struct ChannelModel {
           } else if (timing_good && phase_good) {
             lock_state = 2;
             x.lock = true;
+          } else if (at_limit) {
+            reseed = true;
+            lock_state = 0;
           } else if (!phase_good) {
             lock_state = 3;
           }
@@ -386,6 +397,8 @@ struct ChannelModel {
         } else {
           run = 0;
         }
+        const bool refining = (judged_state == 3 || judged_state == 1) && (lock_state == 3 || lock_state == 1);
+        refine = refining ? std::min(15u, refine + 1) : 0;
         if (lock_state == 0 && judged_state != 0) {
           step = 0;
           step_count = 0;
@@ -424,6 +437,7 @@ struct ChannelModel {
     x.out = Apply{sext(uint64_t(delta), 20), nu, theta};
     x.lock_state_after = lock_state;
     x.run_after = run;
+    x.refine_after = refine;
     x.probe_running_after = probe_running;
     if (outputs.size() != n) {
       std::fprintf(stderr, "model job order broken\n");
@@ -607,6 +621,7 @@ class Bench {
     top_->cfg_gain_shift = shifts;
     top_->cfg_lock_window = cfg.window;
     top_->cfg_reseed_windows = cfg.reseed_windows;
+    top_->cfg_refine_windows = cfg.refine_windows;
     top_->cfg_freq_threshold = cfg.freq_th;
     top_->cfg_timing_threshold = cfg.timing_th;
     top_->cfg_phase_threshold = cfg.phase_th;
@@ -1012,6 +1027,16 @@ void random_lock_fields(Cfg &c, std::mt19937_64 &rng) {
       break;
   }
   c.reseed_windows = rng() & 3;
+  switch (rng() % 8) {
+    case 0:
+    case 1:
+    case 2:
+    case 3:
+    case 4: c.refine_windows = 0; break;
+    case 5:
+    case 6: c.refine_windows = 1 + rng() % 3; break;
+    default: c.refine_windows = 1 + rng() % 15; break;
+  }
   const unsigned pick = rng() % 4;
   c.steps = pick < 2 ? 0 : (pick == 2 ? 7 : 1 + rng() % 6);
   c.step_shift = rng() & 3;
@@ -1901,8 +1926,96 @@ void test_reseed_run(Result &r, uint64_t seed) {
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
+// A channel never frequency good is re-seeded and falls from state 3 to state 0 after refine_windows
+// windows, then runs the schedule again. refine_windows 0 holds it in state 3, a commit restarts the
+// run, and a channel that is never timing good falls from state 1.
+void test_refine_limit(Result &r, uint64_t seed) {
+  Bench b(seed, "refine_limit");
+  b.reset();
+  const unsigned limits[6] = {0, 1, 2, 15, 3, 4};
+  const uint64_t jobs = 24 + 16 * (2 * 15 + 2) + 40;
+  for (unsigned c = 0; c < 6; c++) {
+    Cfg cfg = schedule_cfg(1, 3, 0, 5);
+    cfg.refine_windows = limits[c];
+    if (c == 5) {
+      cfg.freq_th = 0x80000000u;
+      cfg.timing_th = 0;
+    }
+    b.start(c, cfg, schedule_stim(), c == 5 ? 120 : jobs);
+    if (c == 4) b.schedule_commit(c, 60, cfg, schedule_stim());
+  }
+  b.run(800000);
+  b.sweep_ring();
+
+  auto reseeded = [](const Bench::Chan &h, int job) {
+    for (const auto &o : h.observed)
+      if (o.context == 1 && int(o.index) == job) return o.false_lock;
+    return false;
+  };
+  char buf[120];
+  for (unsigned c = 0; c < 4; c++) {
+    const Bench::Chan &h = b.ch_[c];
+    const unsigned limit = limits[c];
+    const int refine = first_state(h, 1, 3);
+    std::snprintf(buf, sizeof buf, "first state 3 at job %d, expected 24", refine);
+    b.check(refine == 24, "end of state 0", c, uint32_t(refine), buf);
+    const int fall = first_state(h, 1, 0, 25);
+    if (limit == 0) {
+      std::snprintf(buf, sizeof buf, "state 0 at job %d, expected none", fall);
+      b.check(fall < 0, "Q 0 holds state 3", c, uint32_t(fall), buf);
+      unsigned held = 0;
+      int reseeds = 0;
+      for (const auto &[key, x] : h.model_jobs) {
+        held = std::max(held, x.refine_after);
+        reseeds += x.false_lock;
+      }
+      b.check(held == 15, "q saturates at 15", c, held);
+      b.check(reseeds == 0, "Q 0 never re-seeds", c, uint32_t(reseeds));
+      continue;
+    }
+
+    // the re-seed at the fall holds off 9 jobs before the window of state 0
+    const int expected = int(24 + 16 * limit);
+    std::snprintf(buf, sizeof buf, "state 0 at job %d, expected %d", fall, expected);
+    b.check(fall == expected, "fall after Q windows", c, uint32_t(fall), buf);
+    b.check(reseeded(h, expected), "re-seed at the fall", c, uint32_t(expected));
+    const int again = first_state(h, 1, 3, uint32_t(expected + 1));
+    std::snprintf(buf, sizeof buf, "state 3 again at job %d, expected %d", again, expected + 25);
+    b.check(again == expected + 25, "schedule run again", c, uint32_t(again), buf);
+    const int second = first_state(h, 1, 0, uint32_t(expected + 26));
+    const int second_expected = expected + 25 + 16 * int(limit);
+    std::snprintf(buf, sizeof buf, "state 0 again at job %d, expected %d", second, second_expected);
+    b.check(second == second_expected, "second fall after Q windows", c, uint32_t(second), buf);
+    unsigned restarted = 0;
+    bool cleared = false;
+    for (const auto &[key, x] : h.model_jobs) {
+      if (x.index == uint32_t(expected + 1)) cleared = x.step_before == 0 && x.lock_state_before == 0;
+      if (x.index > uint32_t(expected) && x.index <= uint32_t(expected + 25) && x.lock_state_before == 0)
+        restarted = std::max(restarted, x.step_before);
+    }
+    b.check(cleared, "fall clears the step", c, uint32_t(expected + 1));
+    b.check(restarted == 1, "every step run again", c, restarted);
+    b.check(h.observed.size() == jobs, "every job written back", c, uint32_t(h.observed.size()));
+  }
+
+  // the commit at job 60 clears a run of two, so the fall comes three windows after the hold-off
+  int fall = first_state(b.ch_[4], 1, 0, 25);
+  std::snprintf(buf, sizeof buf, "state 0 at job %d, expected 116", fall);
+  b.check(fall == 116, "commit restarts the run", 4, uint32_t(fall), buf);
+
+  // 3 -> 1 at job 40, then state 1 until the limit
+  const int timing_bad = first_state(b.ch_[5], 1, 1);
+  std::snprintf(buf, sizeof buf, "state 1 at job %d, expected 40", timing_bad);
+  b.check(timing_bad == 40, "state 1 never timing good", 5, uint32_t(timing_bad), buf);
+  fall = first_state(b.ch_[5], 1, 0, 25);
+  std::snprintf(buf, sizeof buf, "state 0 at job %d, expected 88", fall);
+  b.check(fall == 88, "fall from state 1", 5, uint32_t(fall), buf);
+  b.check(reseeded(b.ch_[5], 88), "re-seed at the fall from state 1", 5, 88);
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
 struct Coverage {
-  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held_windows = 0;
+  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held_windows = 0, refine_falls = 0;
 } coverage;
 
 // channels at full load with random configurations and commits; eight
@@ -1943,7 +2056,7 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
   }
   b.run(2000000);
   b.sweep_ring();
-  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held = 0;
+  int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held = 0, falls = 0;
   for (unsigned c = 0; c < channels; c++) {
     for (const auto &[key, x] : b.ch_[c].model_jobs) {
       locks += x.lock;
@@ -1952,16 +2065,19 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
       probe_jobs += x.probe_running_before;
       step_jobs += x.lock_state_before == 0 && x.step_before > 0;
       held += x.run_after > 0;
+      falls += x.judged && x.false_lock && x.lock_state_after == 0;
     }
   }
-  std::printf("  locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d tight reads %d\n", locks,
-              losses, reseeds, probe_jobs, step_jobs, held, b.tight_reads_);
+  std::printf("  locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d refinement falls %d "
+              "tight reads %d\n",
+              locks, losses, reseeds, probe_jobs, step_jobs, held, falls, b.tight_reads_);
   coverage.locks += locks;
   coverage.losses += losses;
   coverage.reseeds += reseeds;
   coverage.probe_jobs += probe_jobs;
   coverage.step_jobs += step_jobs;
   coverage.held_windows += held;
+  coverage.refine_falls += falls;
   if (long_latency) b.check(b.tight_reads_ > 50, "reads right after the write-back of job n - 3", 0, 0);
   r.add(b.name_ + " (mf " + std::to_string(b.mf_latency_) + ", vit " + std::to_string(b.vit_latency_) + ")",
         b.failures_ == 0, b.checks_);
@@ -1993,15 +2109,18 @@ int main(int argc, char **argv) {
   test_schedule_commits(r, seed + 14);
   test_false_band(r, seed + 15);
   test_reseed_run(r, seed + 16);
+  test_refine_limit(r, seed + 17);
   for (uint64_t k = 0; k < 6; k++) test_random(r, seed + 100 + k, kChannels, false);
   for (uint64_t k = 0; k < 4; k++) test_random(r, seed + 200 + k, 8, false);
   test_random(r, seed + 300, 4, true);
   test_random(r, seed + 301, 8, true);
-  std::printf("random totals: locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d\n",
+  std::printf("random totals: locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d refinement "
+              "falls %d\n",
               coverage.locks, coverage.losses, coverage.reseeds, coverage.probe_jobs, coverage.step_jobs,
-              coverage.held_windows);
+              coverage.held_windows, coverage.refine_falls);
   r.add("random event coverage", coverage.locks > 0 && coverage.losses > 0 && coverage.reseeds > 0 &&
-                                     coverage.probe_jobs > 0 && coverage.step_jobs > 0, 1);
+                                     coverage.probe_jobs > 0 && coverage.step_jobs > 0 && coverage.refine_falls > 0,
+        1);
   if (model_only) std::printf("model only, the RTL was not checked\n");
   std::printf("%d passed, %d failed\n", r.passed, r.failed);
   return r.failed == 0 ? 0 : 1;

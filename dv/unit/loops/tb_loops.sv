@@ -23,6 +23,7 @@ module tb_loops
     input logic [7:0][GAIN_SHIFT_W-1:0] cfg_gain_shift,
     input logic [15:0] cfg_lock_window,
     input logic [RESEED_WINDOWS_W-1:0] cfg_reseed_windows,
+    input logic [REFINE_WINDOWS_W-1:0] cfg_refine_windows,
     input logic [31:0] cfg_freq_threshold,
     input logic [31:0] cfg_timing_threshold,
     input logic [31:0] cfg_phase_threshold,
@@ -105,6 +106,7 @@ module tb_loops
     cfg.gain_phase_int.track.shift      = cfg_gain_shift[7];
     cfg.lock_window                     = cfg_lock_window;
     cfg.reseed_windows                  = cfg_reseed_windows;
+    cfg.refine_windows                  = cfg_refine_windows;
     cfg.freq_threshold                  = cfg_freq_threshold;
     cfg.timing_threshold                = cfg_timing_threshold;
     cfg.phase_threshold                 = cfg_phase_threshold;

@@ -176,10 +176,10 @@ without failing the per-landing run.
 | Layout passes for 6 of 16 blocks (`make pnr-report`) | `pg_scheduler` passes with its clock pin on M6, and `pg_vit_best` passes on the present RTL. `pg_apb_channel` and `pg_scheduler` passed on the RTL before the channel configuration grew by the false-lock band and schedule fields (57 bits), which the scheduler leaves unused. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. The first attempt at `pg_det_lock_stats` stopped at its 10 GB memory cap in detailed routing. `pg_sample_fifo`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, one line bank and the two-lane derotator were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The whole design, the units above about 40,000 cells and the logic between units are covered only as the Layout section says |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim`) | The netlist simulates at about one cycle a second in Icarus on a loaded machine and the shortened run needs about 9,100 cycles, so it did not finish in the session. The compile takes 12.4 GB. It passed before on a netlist with seven of ten units at gate level |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
-| A carrier step after the frequency gain schedule that the tracking gain cannot pull in keeps the channel in frequency refinement (state 3) | State 3 has no transition back to state 0, so the channel waits there until a commit that starts a context or a soft reset. The same held before the schedule was added. Found in the review of the schedule |
+| The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
 | A locked channel that loses lock on one window with a low `c_ref` runs the whole frequency gain schedule again | Every transition into state 0 restarts the schedule from the acquisition gain, so with a schedule (coherent 2RC) one false loss costs the schedule and the windows of states 3 and 1 before the next lock. Found in the review of the schedule |
 | The random scenarios of the loops bench rarely hold a false-lock run in tracking (`make unit-loops`) | Only the directed `reseed_run` scenario drives a run of false-lock windows below `R` in tracking, and the random scenarios give one to four losses per seed in the coherent build |
 | The noncoherent build misses the false-lock target (`make target-false-lock-rtl`: 18 of 20, 19 required) | Runs 9105 (no lock) and 9117 (late) wait at a timing false lock in state 3, where the monitor sum of the target's receiver (TED on pulses 0 and 1) lies at 23 to 54 per symbol, below the locked sum of the BER-test receiver. An upper band edge low enough to catch it (22 per symbol) re-seeds locked channels of the BER-test receiver (145 of 200 tracking at 12 dB in the double-precision model), and without `c_phase` the noncoherent build has no second statistic. The coherent build meets the target |
-| `reset_neighbours` takes the start of each new context from `DROP_COUNT`, a value read from the design | The count of dropped samples places the context in the model. A fault that drops and counts one sample too many would move both together |
+| `reset_neighbours` checks `DROP_COUNT` exactly only where no input beat falls between the last `STATUS` read that shows the reset pending and the first that shows it done (`make test-top`: 2 of 5 resets in the coherent build, 3 of 5 in the noncoherent build) | The bench records the cycle of every beat and APB access and bounds the drops of each reset from that record, because polling `STATUS` tells the end of the reset only to within a read. A fault that drops and counts one sample more, within that gap, moves the count and the context start in the model together, as before |
 | The run time of the per-landing run varies from run to run and reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 30 minutes 15 seconds of wall time and 118 minutes of CPU time, and a run of nearly the same tree before it 14 minutes 54 seconds and 110 minutes. An earlier run of the flow took 176 minutes of CPU time. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) the same flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
 | Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.80 % of lines and 98.34 % of branches against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
