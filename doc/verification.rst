@@ -611,7 +611,8 @@ Gate-level checks
 
 The synthesized netlist of ``pg_cpm_demod`` (coherent build) is simulated in
 Icarus Verilog with the ASAP7 standard-cell models, starting from an unknown
-state. Two release checks run on it, outside the per-landing run:
+state, and in Verilator with functional cell models, starting from a random
+state. These release checks run on it, outside the per-landing run:
 
 .. list-table::
    :header-rows: 1
@@ -621,13 +622,19 @@ state. Two release checks run on it, outside the per-landing run:
    * - ``make gate-x``
      - reset from X, then every control output known at every cycle
    * - ``make gate-sim``
-     - a short two-channel GMSK run whose output beats match the bit-true model word for word
+     - a short GMSK run whose output beats match the bit-true model word for word
+   * - ``make gate-sim-verilator``
+     - the same run in Verilator, with every flop, latch and RAM word starting at a random value
+   * - ``make gate-cells-check``
+     - the Verilator cell models equal to the Icarus cell models
 
 
-Both take the netlist from ``GATE_NETLIST``, which defaults to the output of
-``make synth`` (``build/syn/results/asap7/pg_cpm_demod/base/1_2_yosys.v``). A
-missing netlist, cell model or simulator fails the check. Work files are
-placed under ``build/gate/<netlist name>``.
+The simulations take the netlist from ``GATE_NETLIST``, which defaults to the
+output of ``make synth`` (``build/syn/results/asap7/pg_cpm_demod/base/1_2_yosys.v``)
+and can name a file outside the tree. A missing netlist, liberty file, cell
+model or simulator fails the check. Work files are placed under
+``build/gate/<netlist name>``, and those of Verilator in its ``verilator``
+folder.
 
 Simulation model
 ~~~~~~~~~~~~~~~~
@@ -684,14 +691,69 @@ output payload whenever ``m_axis_tvalid`` is high, and writes every beat it
 receives. ``gate_vectors compare`` then compares TDATA and TUSER per channel
 (TID), in order, and prints a verdict for each channel and a closing line.
 
+Verilator run
+~~~~~~~~~~~~~
+
+Icarus needs about 12 GB to compile the full-size netlist and then runs about
+one cycle a second, so the bit-exact run is also built with Verilator. The
+Icarus cell models do not suit Verilator (user-defined primitives for the
+flops, specify blocks), and ``make gate-cells`` writes functional models
+instead as ``build/gate/cells/asap7_cells.v``. Yosys reads the RVT liberty
+files of the synthesis corner (WC, files ``AO``, ``INVBUF``, ``OA``, ``SEQ``
+and ``SIMPLE`` under ``$FLOW_HOME/platforms/asap7/lib/NLDM``) with
+``read_liberty`` and no ``-lib``, which imports each cell with its function,
+flops and latches included, and writes them out as Verilog. The unused
+inverted state variable of every flop is removed, because it would double the
+state of the netlist.
+
+Cells without a function are handled as follows:
+
+* The ten clock gates (``ICG*``) describe their output with a state table,
+  which Yosys does not import. They have no model, and a netlist that uses one
+  is refused with the reason. None of the netlists simulated so far uses
+  one.
+* The physical cells ``TAPCELL*``, ``FILLER*`` and ``DECAP*`` are not in these
+  liberty files. When a netlist names one, it gets an empty module.
+* The tie cells have a constant function and are modelled like any other
+  cell.
+
+Before the build, every cell type named in the netlist must have a model. A
+missing type is listed by name and fails the build. ``make gate-cells-check``
+compares the models with the Icarus ones. Yosys proves the 169 combinational
+models equal to the behavioural models of the flow platform, and
+``dv/gate/tb_cells.sv`` runs the 23 flops and latches of both sets side by
+side in Icarus on 20,000 random steps of clock, data, scan and asynchronous
+set and reset.
+
+The testbench is ``tb_gate.sv`` under ``--timing``, with the same stimulus and
+expected files and the same compare as ``gate-sim``. Verilator is two-state,
+so it cannot show X. It runs with ``--x-initial unique`` and
+``--x-assign unique`` instead, and every flop, latch and RAM word without
+reset starts at a random value drawn from ``GATE_INIT_SEED`` (default
+``GATE_SEED``). A pass therefore shows that no output beat depends on
+uninitialised state for that seed, and further seeds widen the check. The
+X checks of the testbench are always met in this run, and ``gate-x`` has no
+Verilator counterpart.
+
+The Verilog is translated and compiled in two steps, and the time and peak
+memory of each, and of the run, are written next to the logs. The generated
+code is compiled without optimization (``GATE_VERILATOR_OPT``, default
+``-O0``), because at Verilator's default ``-Os`` the compile of the RTL netlist
+would take about an hour (12 s a file against 1.5 s) and the run is short. Compile jobs follow ``BUILD_JOBS``.
+
 Other netlists
 ~~~~~~~~~~~~~~
 
 Icarus cannot parse the RTL itself (named assignment patterns, first in
 ``rtl/pg_mf_bank.sv``). ``make gate-rtl-netlist`` writes the RTL elaborated by
-Yosys (``read_slang``, ``proc``) as ``build/gate/rtl/pg_cpm_demod_rtl.v``, and both
+Yosys (``read_slang``, ``proc``) as ``build/gate/rtl/pg_cpm_demod_rtl.v``, and the
 checks run on it with ``GATE_NETLIST=build/gate/rtl/pg_cpm_demod_rtl.v``. This
-is how the testbench and the vectors are checked without a netlist.
+is how the testbench and the vectors are checked without a netlist. Variable
+shifts are mapped to multiplexers there (``techmap t:$shiftx``), because
+Yosys writes them as indexed part-selects whose index can be negative, and
+Verilator 5.052 reads such a select wrongly. Selected at index -1, a 4-bit
+vector comes out shifted down by three bits, as if the index were taken
+modulo the width, where the language gives it shifted up by one.
 
 With ``GATE_MIXED=1``, the checks run on the top-level RTL with the units in
 ``GATE_MIXED_UNITS`` (all ten by default) replaced by the netlists of
@@ -761,3 +823,59 @@ a second, ``gate-sim`` on the full-size netlist takes more than 1.5 hours.
 In every run ``s_axis_tready`` first rose two cycles after release. In every
 completed ``gate-sim`` run the last output beat came 8,740 cycles after
 release, 754 cycles before the last input beat.
+
+The Verilator runs below used the present defaults (channel 0, 140 symbols,
+9,108 cycles after release) and the Yosys 0.69 and Verilator 5.052 of the
+tools image. Every stage ran on one core of a machine shared with other jobs,
+under a 3.5 GB address-space limit. Memory is the peak resident size, and for the
+compile it is that of the largest compiler process. The two mixed units were
+synthesized from the present RTL (``pg_scheduler`` 16,216 cells in 53 s,
+``pg_egress`` 27,853 cells in 35 s, 0.4 GB each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - standard cells
+     - Verilator
+     - C++ compile (``-O0``)
+     - ``gate-sim-verilator``
+   * - RTL elaborated by Yosys, variable shifts as part-selects
+     - none
+     - 160 s, 2.9 GB
+     - 430 s, 0.7 GB
+     - FAIL, beat 3 of 3 differs in six bits of TDATA[29:22], 82 s, 0.06 GB
+   * - mixed, two units (``pg_scheduler``, ``pg_egress``), variable shifts as part-selects
+     - 44,069
+     - 231 s, 3.1 GB
+     - 444 s, 0.8 GB
+     - FAIL, as the row above, 88 s, 0.06 GB
+   * - RTL elaborated by Yosys
+     - none
+     - 178 s, 2.9 GB
+     - 412 s, 0.7 GB
+     - PASS, 3 of 3 beats, 96 s, 0.06 GB
+   * - mixed, two units (``pg_scheduler``, ``pg_egress``)
+     - 44,069
+     - 225 s, 3.2 GB
+     - 492 s, 0.8 GB
+     - PASS, 3 of 3 beats, 92 s, 0.06 GB
+
+The first two rows failed in the same way with all-zero initial state and
+with random initial state from two seeds, and Icarus passed on the same
+netlist and stimulus (3 of 3 beats, compile 171 s and 1.1 GB, run 281 s and
+0.2 GB). The cause is the part-select described under "Other netlists",
+which lies in ``u_front_end.u_nco_derotator``, RTL in both
+netlists. The next two rows are after the shifts were mapped. Both runs
+also passed with all-zero initial state and with ``GATE_INIT_SEED=2``.
+
+The full-size netlist has not been built with Verilator. Verilator alone
+needs 18 s and 0.39 GB for the 16,216 cells of ``pg_scheduler`` and 20 s and
+0.51 GB for the 27,853 cells of ``pg_egress``, about 10 kB for every further
+cell, and writes 9.1 MB of C++ for ``pg_egress``, which compiles in 24 s at
+``-O0``. Scaled to the 1,179,026 cells of the full-size netlist, this gives
+12 to 21 GB and 15 to 30 minutes to translate, about 400 MB of C++ that
+compiles in about 20 minutes on one job at under 1 GB, and a run of a few
+minutes, because the runs above spend 82 to 96 s on 9,108 cycles of a model
+of about the same C++ size. The translation does not fit under the 3.5 GB
+limit used here.

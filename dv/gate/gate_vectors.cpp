@@ -130,7 +130,8 @@ pg::Config gmsk_config(const std::map<std::string, uint32_t> &loop, unsigned pro
   config.reg[pg::REG_GAIN_PHASE_TRK] = number(loop, "gain_phase2_bt0.01");
   config.reg[pg::REG_GAIN_PHINT_ACQ] = number(loop, "gain_phint2_bt0.01");
   config.reg[pg::REG_GAIN_PHINT_TRK] = number(loop, "gain_phint2_bt0.01");
-  config.reg[pg::REG_LOCK_WINDOW] = number(loop, "lock_window") | number_or(loop, "reseed_windows", 1) << 16;
+  config.reg[pg::REG_LOCK_WINDOW] = number(loop, "lock_window") | number_or(loop, "reseed_windows", 1) << 16 |
+                                     number_or(loop, "refine_windows", 0) << 20;
   config.reg[pg::REG_FREQ_THRESHOLD] = number(loop, "threshold_freq");
   config.reg[pg::REG_TIMING_THRESHOLD] = number(loop, "threshold_timing");
   config.reg[pg::REG_PHASE_THRESHOLD] = number(loop, "threshold_phase");

@@ -242,6 +242,8 @@ module tb_gate;
         $display("tb_gate: PASS, %0d cycles after reset release, control outputs known at every cycle, %0d beats",
                  cycle - released_at, beats_seen);
       $finish;
+      // in Verilator the calling process runs on after $finish until it next waits
+      wait (1'b0);
     end
   endtask
 
