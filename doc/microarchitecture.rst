@@ -215,6 +215,10 @@ module                parameter            shipped  layout block
 ``pg_farrow``         ``JOB_SLOTS``        4        2
 ``pg_mf_lane``        ``TAP_COUNT``        20       6
 ``pg_profile_store``  ``PROFILE_COUNT``    4        2
+``pg_bmu``            ``ENDS``             4        1
+``pg_bmu``            ``PROJECTIONS``      4        2
+``pg_bmu``            ``CONFIG_CHANNELS``  16       1
+``pg_bmu``            ``CONFIG_PROFILES``  4        1
 ====================  ===================  =======  =====================
 
 A reduced ``pg_farrow`` keeps its line assembly, job slots, history and the
@@ -226,3 +230,8 @@ stages and registers its sum through the adder-tree levels it does not need.
 It adds the rounding half to the odd term of the first level that carries
 one, which at 20 taps is the third level, as before. A profile store with
 fewer profiles reads zero and ignores writes at an index beyond its count.
+A reduced ``pg_bmu`` computes the metrics of its first ``ENDS`` branch ends
+of every cycle from its first ``PROJECTIONS`` pulses (an even number), and
+keeps only the low bits of channel and profile numbers, so a higher number
+reads the configuration of a lower one. Its block holds the unit's own logic
+with two projections.

@@ -339,6 +339,33 @@ settings of the loop file were tuned in the double-precision model on seeds
 measurement seeds. The fixed monitor setting of ``target-false-lock`` was
 chosen on 160 separate tuning runs, whose seeds are not recorded in the tree.
 
+Layout size parameters
+----------------------
+
+The size parameters added for the layout blocks (see the microarchitecture,
+Layout sizes) must leave the shipped build unchanged. Each unit was checked
+once when they were added, and the checks were not made part of a make
+target:
+
+====================  ============================================================
+unit                  check at the default sizes
+====================  ============================================================
+``pg_farrow``         Yosys ``equiv_induct`` against the unit before the change,
+                      4,929 of 4,929 points proven, and an identical synthesized
+                      netlist
+``pg_mf_lane``        Yosys ``equiv_induct``, 4,463 of 4,463 points proven, and the
+                      lane at 4 to 20 taps against a 64-bit sum of products
+``pg_profile_store``  random writes and reads at one to four profiles against a
+                      reference, no equivalence proof
+``pg_bmu``            Yosys ``equiv_induct``, 5,027 of 5,027 points proven in the
+                      coherent build. The noncoherent proof was undecided after 20
+                      minutes, and eqy had proven 718 of 7,692 partitions when it
+                      was stopped
+====================  ============================================================
+
+Beyond these, every unit bench and top-level test runs on the shipped sizes,
+bit-exact against the bit-true model in both builds.
+
 Planted faults
 --------------
 

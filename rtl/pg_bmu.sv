@@ -1,26 +1,31 @@
 module pg_bmu
   import pg_pkg::*;
 #(
-    parameter bit COHERENT = 1'b1
+    parameter bit COHERENT = 1'b1,
+    parameter int unsigned ENDS = BRANCHES_PER_CYCLE / BRANCHES,
+    parameter int unsigned PROJECTIONS = PULSES,
+    parameter int unsigned CONFIG_CHANNELS = NUM_CHANNELS,
+    parameter int unsigned CONFIG_PROFILES = PROFILES
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  chan_cfg_t   [      NUM_CHANNELS-1:0]            regs_active_cfg,
-    input  profile_t    [          PROFILES-1:0]            regs_profiles,
-    input  logic                                            mf_bmu_valid,
-    input  job_t                                            mf_bmu_job,
-    input  mf_outputs_t                                     mf_bmu_fresh,
-    output logic                                            bmu_vit_valid,
-    output logic        [                   1:0]            bmu_vit_cycle,
-    output job_t                                            bmu_vit_job,
-    output logic        [BRANCHES_PER_CYCLE-1:0][ BM_W-1:0] bmu_vit_metrics,
-    output logic        [BRANCHES_PER_CYCLE-1:0][2*Q_W-1:0] bmu_vit_correlations
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  chan_cfg_t   [CONFIG_CHANNELS-1:0]            regs_active_cfg,
+    input  profile_t    [CONFIG_PROFILES-1:0]            regs_profiles,
+    input  logic                                         mf_bmu_valid,
+    input  job_t                                         mf_bmu_job,
+    input  mf_outputs_t                                  mf_bmu_fresh,
+    output logic                                         bmu_vit_valid,
+    output logic        [                1:0]            bmu_vit_cycle,
+    output job_t                                         bmu_vit_job,
+    output logic        [  ENDS*BRANCHES-1:0][ BM_W-1:0] bmu_vit_metrics,
+    output logic        [  ENDS*BRANCHES-1:0][2*Q_W-1:0] bmu_vit_correlations
 );
 
   localparam int unsigned HALF_TURN = 2 ** (ANGLE_W - 1);
-  localparam int unsigned ENDS = BRANCHES_PER_CYCLE / BRANCHES;
+  localparam int unsigned PAIRS = PROJECTIONS / 2;
   localparam int unsigned PAIR_W = PROJ_W + 1;
-  localparam int unsigned CARRY_W = 2;
+  localparam int unsigned CARRY_W = $clog2(PAIRS + 1);
+  localparam int unsigned METRICS = ENDS * BRANCHES;
   localparam int unsigned LAMBDA_W = PROJ_W + 2;
   localparam int unsigned CYCLE_W = 2;
   localparam logic [CYCLE_W-1:0] LAST_CYCLE = CYCLE_W'(SLOT_CYCLES - 1);
@@ -51,7 +56,20 @@ module pg_bmu
     logic [ANGLE_W-2:0] index;
   } term_select_t;
 
-  typedef term_select_t [ENDS-1:0][BRANCHES-1:0][PULSES-1:0] term_selects_t;
+  typedef term_select_t [ENDS-1:0][BRANCHES-1:0][PROJECTIONS-1:0] term_selects_t;
+  typedef logic [ENDS-1:0][BRANCHES-1:0][PAIRS-1:0][PAIR_W-1:0] pair_sums_t;
+  typedef logic [ENDS-1:0][BRANCHES-1:0][CARRY_W-1:0] pair_carries_t;
+
+  // Pulses are summed in pairs. A reduced build reads the configuration of
+  // the low channels and profiles only, and a higher index wraps onto them.
+  localparam bit SIZES_VALID = (PROJECTIONS % 2 == 0) && (PROJECTIONS <= PULSES) &&
+      (METRICS <= BRANCHES_PER_CYCLE) && (CONFIG_CHANNELS <= NUM_CHANNELS) &&
+      ((CONFIG_CHANNELS & (CONFIG_CHANNELS - 1)) == 0) && (CONFIG_PROFILES <= PROFILES) &&
+      ((CONFIG_PROFILES & (CONFIG_PROFILES - 1)) == 0);
+
+  if (!SIZES_VALID) begin : g_size_error
+    $error("pg_bmu size out of range");
+  end
 
   // a projection on the upper half turn is the negated one below, and the
   // increment of the inversion is deferred to the final sum
@@ -83,8 +101,24 @@ module pg_bmu
         PAIR_W'(low_select.enable && low_select.negate);
   endfunction
 
-  function automatic logic [CARRY_W-1:0] pair_carry(input logic low_carry, input logic high_carry);
-    return CARRY_W'(low_carry) + CARRY_W'(high_carry);
+  // the odd pulse of every pair defers its inversion increment to here
+  function automatic logic [CARRY_W-1:0] pair_carry(input term_select_t [PROJECTIONS-1:0] selects);
+    logic [CARRY_W-1:0] carry;
+    carry = '0;
+    for (int h = 0; h < PAIRS; h++) begin
+      carry = carry + CARRY_W'(selects[2*h+1].enable && selects[2*h+1].negate);
+    end
+    return carry;
+  endfunction
+
+  function automatic logic [LAMBDA_W-1:0] branch_sum(input logic [PAIRS-1:0][PAIR_W-1:0] sums,
+                                                     input logic [CARRY_W-1:0] carry);
+    logic [LAMBDA_W-1:0] total;
+    total = LAMBDA_W'($signed(sums[0]));
+    for (int h = 1; h < PAIRS; h++) begin
+      total = total + LAMBDA_W'($signed(sums[h]));
+    end
+    return total + LAMBDA_W'(carry);
   endfunction
 
   function automatic logic [Q_W-1:0] correlation(input logic [LAMBDA_W-1:0] rounded);
@@ -99,12 +133,14 @@ module pg_bmu
   endfunction
 
   // capture
+  channel_t job_channel;
   chan_cfg_t job_cfg;
   logic capture_valid_s1;
   job_control_t capture_control_s1;
-  mf_value_t [PULSES-1:0] capture_ontime_s1;
+  mf_value_t [PROJECTIONS-1:0] capture_ontime_s1;
 
-  assign job_cfg = regs_active_cfg[mf_bmu_job.channel];
+  assign job_channel = mf_bmu_job.channel & channel_t'(CONFIG_CHANNELS - 1);
+  assign job_cfg = regs_active_cfg[job_channel];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,7 +152,7 @@ module pg_bmu
 
   always_ff @(posedge clk) begin
     if (mf_bmu_valid) begin
-      capture_ontime_s1 <= mf_bmu_fresh.ontime;
+      capture_ontime_s1 <= mf_bmu_fresh.ontime[PROJECTIONS-1:0];
       capture_control_s1.job <= mf_bmu_job;
       capture_control_s1.profile <= job_cfg.profile;
       capture_control_s1.detect_mask <= job_cfg.detect_mask;
@@ -126,7 +162,7 @@ module pg_bmu
 
   // projections, held for the four metric cycles of the job
   logic product_valid_s2;
-  proj_set_t [PULSES-1:0] proj_s3;
+  proj_set_t [PROJECTIONS-1:0] proj_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +172,7 @@ module pg_bmu
     end
   end
 
-  for (genvar p = 0; p < PULSES; p++) begin : g_project
+  for (genvar p = 0; p < PROJECTIONS; p++) begin : g_project
     pg_bmu_project u_project (
         .clk              (clk),
         .capture_valid_s1 (capture_valid_s1),
@@ -147,6 +183,7 @@ module pg_bmu
   end
 
   // job control and cycle sequence
+  logic [PROFILE_W-1:0] capture_profile_s1;
   logic [ANGLE_W-1:0] symbol_low_s1;
   logic [ANGLE_W-1:0] tilt_step_s1;
   job_control_t control_s2;
@@ -154,8 +191,9 @@ module pg_bmu
   logic issue_active_s2;
   logic [CYCLE_W-1:0] issue_cycle_s2;
 
+  assign capture_profile_s1 = capture_control_s1.profile & PROFILE_W'(CONFIG_PROFILES - 1);
   assign symbol_low_s1 = capture_control_s1.job.index[ANGLE_W-1:0] - ANGLE_W'(FIRST_MF_JOB);
-  assign tilt_step_s1  = regs_profiles[capture_control_s1.profile].header.tilt_step;
+  assign tilt_step_s1 = regs_profiles[capture_profile_s1].header.tilt_step;
 
   always_ff @(posedge clk) begin
     if (capture_valid_s1) begin
@@ -178,15 +216,18 @@ module pg_bmu
   end
 
   // branch angles
+  logic [PROFILE_W-1:0] issue_profile_s2;
   branch_t [ENDS-1:0][BRANCHES-1:0] issue_branches_s2;
   term_selects_t term_selects_next;
   logic angle_valid_s3;
   metric_tag_t angle_tag_s3;
   term_selects_t term_selects_s3;
 
+  assign issue_profile_s2 = control_s2.profile & PROFILE_W'(CONFIG_PROFILES - 1);
+
   always_comb begin
     for (int k = 0; k < ENDS; k++) begin
-      issue_branches_s2[k] = regs_profiles[control_s2.profile].table_entries[{
+      issue_branches_s2[k] = regs_profiles[issue_profile_s2].table_entries[{
         issue_cycle_s2, CYCLE_W'(k)
       }];
     end
@@ -195,7 +236,7 @@ module pg_bmu
   always_comb begin
     for (int k = 0; k < ENDS; k++) begin
       for (int j = 0; j < BRANCHES; j++) begin
-        for (int p = 0; p < PULSES; p++) begin
+        for (int p = 0; p < PROJECTIONS; p++) begin
           term_selects_next[k][j][p] =
               angle_select(control_s2.detect_mask[p], issue_branches_s2[k][j].angle[p] + tilt_s2);
         end
@@ -223,8 +264,8 @@ module pg_bmu
   // pair sums
   logic pair_valid_s4;
   metric_tag_t pair_tag_s4;
-  logic [ENDS-1:0][BRANCHES-1:0][1:0][PAIR_W-1:0] pair_sum_s4;
-  logic [ENDS-1:0][BRANCHES-1:0][CARRY_W-1:0] pair_carry_s4;
+  pair_sums_t pair_sum_s4;
+  pair_carries_t pair_carry_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,7 +280,7 @@ module pg_bmu
       pair_tag_s4 <= angle_tag_s3;
       for (int k = 0; k < ENDS; k++) begin
         for (int j = 0; j < BRANCHES; j++) begin
-          for (int h = 0; h < 2; h++) begin
+          for (int h = 0; h < PAIRS; h++) begin
             pair_sum_s4[k][j][h] <= pair_sum(
                 proj_s3[2*h],
                 proj_s3[2*h+1],
@@ -247,10 +288,7 @@ module pg_bmu
                 term_selects_s3[k][j][2*h+1]
             );
           end
-          pair_carry_s4[k][j] <= pair_carry(
-              term_selects_s3[k][j][1].enable && term_selects_s3[k][j][1].negate,
-              term_selects_s3[k][j][3].enable && term_selects_s3[k][j][3].negate
-          );
+          pair_carry_s4[k][j] <= pair_carry(term_selects_s3[k][j]);
         end
       end
     end
@@ -277,8 +315,7 @@ module pg_bmu
       lambda_tag_s5 <= pair_tag_s4;
       for (int k = 0; k < ENDS; k++) begin
         for (int j = 0; j < BRANCHES; j++) begin
-          lambda_s5[k][j] <= LAMBDA_W'($signed(pair_sum_s4[k][j][0])) +
-              LAMBDA_W'($signed(pair_sum_s4[k][j][1])) + LAMBDA_W'(pair_carry_s4[k][j]) +
+          lambda_s5[k][j] <= branch_sum(pair_sum_s4[k][j], pair_carry_s4[k][j]) +
               (COHERENT ? round_constant(pair_tag_s4.bm_shift) :
                round_constant(BM_SHIFT_W'(CORRELATION_SHIFT)));
         end
@@ -306,7 +343,7 @@ module pg_bmu
   end
 
   if (COHERENT) begin : g_metrics
-    logic [BRANCHES_PER_CYCLE-1:0][BM_W-1:0] metrics_next;
+    logic [METRICS-1:0][BM_W-1:0] metrics_next;
 
     always_comb begin
       for (int k = 0; k < ENDS; k++) begin
@@ -335,15 +372,15 @@ module pg_bmu
     // the in-phase sums are those of the coherent metric, and the quadrature
     // sums use the same projections a quarter turn on
     term_selects_t quadrature_selects_s3;
-    logic [ENDS-1:0][BRANCHES-1:0][1:0][PAIR_W-1:0] quadrature_pair_sum_s4;
-    logic [ENDS-1:0][BRANCHES-1:0][CARRY_W-1:0] quadrature_pair_carry_s4;
+    pair_sums_t quadrature_pair_sum_s4;
+    pair_carries_t quadrature_pair_carry_s4;
     logic [ENDS-1:0][BRANCHES-1:0][LAMBDA_W-1:0] quadrature_s5;
 
     always_ff @(posedge clk) begin
       if (issue_active_s2) begin
         for (int k = 0; k < ENDS; k++) begin
           for (int j = 0; j < BRANCHES; j++) begin
-            for (int p = 0; p < PULSES; p++) begin
+            for (int p = 0; p < PROJECTIONS; p++) begin
               quadrature_selects_s3[k][j][p] <= angle_select(
                   control_s2.detect_mask[p],
                   issue_branches_s2[k][j].angle[p] + tilt_s2 + ANGLE_W'(QUARTER_TURN)
@@ -358,7 +395,7 @@ module pg_bmu
       if (angle_valid_s3) begin
         for (int k = 0; k < ENDS; k++) begin
           for (int j = 0; j < BRANCHES; j++) begin
-            for (int h = 0; h < 2; h++) begin
+            for (int h = 0; h < PAIRS; h++) begin
               quadrature_pair_sum_s4[k][j][h] <= pair_sum(
                   proj_s3[2*h],
                   proj_s3[2*h+1],
@@ -366,10 +403,7 @@ module pg_bmu
                   quadrature_selects_s3[k][j][2*h+1]
               );
             end
-            quadrature_pair_carry_s4[k][j] <= pair_carry(
-                quadrature_selects_s3[k][j][1].enable && quadrature_selects_s3[k][j][1].negate,
-                quadrature_selects_s3[k][j][3].enable && quadrature_selects_s3[k][j][3].negate
-            );
+            quadrature_pair_carry_s4[k][j] <= pair_carry(quadrature_selects_s3[k][j]);
           end
         end
       end
@@ -379,9 +413,9 @@ module pg_bmu
       if (pair_valid_s4) begin
         for (int k = 0; k < ENDS; k++) begin
           for (int j = 0; j < BRANCHES; j++) begin
-            quadrature_s5[k][j] <= LAMBDA_W'($signed(quadrature_pair_sum_s4[k][j][0])) +
-                LAMBDA_W'($signed(quadrature_pair_sum_s4[k][j][1])) + LAMBDA_W
-                '(quadrature_pair_carry_s4[k][j]) + round_constant(BM_SHIFT_W'(CORRELATION_SHIFT));
+            quadrature_s5[k][j] <=
+                branch_sum(quadrature_pair_sum_s4[k][j], quadrature_pair_carry_s4[k][j]) +
+                round_constant(BM_SHIFT_W'(CORRELATION_SHIFT));
           end
         end
       end

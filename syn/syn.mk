@@ -46,7 +46,10 @@ synth-unit:
 # its own top and parameters below. Cell counts are from make synth-unit.
 #   pg_scheduler, pg_egress                  whole (16,341 and 28,407 cells)
 #   pg_ingress (58,664)                      pg_sample_fifo, pg_ingress_write_queue
-#   pg_bmu (78,185)                          pg_bmu_project, one of four
+#   pg_bmu (78,185)                          pg_bmu_project, one of four, and
+#                                            pg_bmu at one branch end, two
+#                                            projections and one channel and
+#                                            profile of configuration (21,312)
 #   pg_viterbi                               pg_vit_acs, pg_vit_best
 #   pg_error_detectors (120,170)             pg_det_project, one of ten, and
 #                                            pg_det_queue and pg_det_lock_stats
@@ -71,7 +74,7 @@ synth-unit:
 PNR_UNITS ?= pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
 	pg_vit_acs pg_ingress_write_queue pg_det_queue pg_loop_gain pg_lock_monitor \
 	pg_apb_channel pg_admission pg_nco_derotator_2lane pg_mf_line_ram pg_det_lock_stats \
-	pg_farrow_reduced pg_mf_lane_6tap pg_profile_store_2profile
+	pg_farrow_reduced pg_mf_lane_6tap pg_profile_store_2profile pg_bmu_reduced
 
 pg_det_queue_params := WIDTH 486 DEPTH 8
 pg_nco_derotator_2lane_top := pg_nco_derotator
@@ -86,6 +89,9 @@ pg_mf_lane_6tap_top := pg_mf_lane
 pg_mf_lane_6tap_params := TAP_COUNT 6
 pg_profile_store_2profile_top := pg_profile_store
 pg_profile_store_2profile_params := PROFILE_COUNT 2
+pg_bmu_reduced_top := pg_bmu
+pg_bmu_reduced_params = $(call unit_params,pg_bmu) ENDS 1 PROJECTIONS 2 CONFIG_CHANNELS 1 \
+	CONFIG_PROFILES 1
 
 pnr_top = $(if $($(1)_top),$($(1)_top),$(1))
 pnr_params = $(if $($(1)_params),$($(1)_params),$(call unit_params,$(call pnr_top,$(1))))
