@@ -16,6 +16,9 @@ set sta_recovery_removal_checks_enabled 0
 set reset_sources [get_cells -quiet -hierarchical {*rst_sync_n*}]
 if {[llength $reset_sources] > 0} {
   set_false_path -from $reset_sources
+  # the unbuffered net's slew would otherwise reach every gate that also uses
+  # the reset as data, and through them paths from other start points
+  set_ideal_network [get_pins -of_objects $reset_sources -filter "direction == output"]
   set reset_note "data pins only, no recovery or removal check and no path from the\
     [llength $reset_sources] reset synchronizer flop(s), because before placement the\
     synchronized reset is one unbuffered net"
