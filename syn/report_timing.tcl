@@ -16,9 +16,11 @@ set sta_recovery_removal_checks_enabled 0
 set reset_sources [get_cells -quiet -hierarchical {*rst_sync_n*}]
 if {[llength $reset_sources] > 0} {
   set_false_path -from $reset_sources
-  # the unbuffered net's slew would otherwise reach every gate that also uses
-  # the reset as data, and through them paths from other start points
-  set_ideal_network [get_pins -of_objects $reset_sources -filter "direction == output"]
+  # The slew of the unbuffered net would reach every gate that also uses the
+  # reset as data (the ready outputs gated with it) and, through them, paths
+  # from other start points, so the arcs from its load pins are disabled too.
+  set reset_nets [get_nets -of_objects [get_pins -of_objects $reset_sources -filter "direction == output"]]
+  set_disable_timing [get_pins -of_objects $reset_nets -filter "direction == input"]
   set reset_note "data pins only, no recovery or removal check and no path from the\
     [llength $reset_sources] reset synchronizer flop(s), because before placement the\
     synchronized reset is one unbuffered net"
