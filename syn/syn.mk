@@ -55,7 +55,7 @@ synth-unit:
 #                                            pg_det_queue and pg_det_lock_stats
 #                                            whole (15,663)
 #   pg_loop_filters (108,666)                pg_loop_gain, one of four, and
-#                                            pg_lock_monitor whole (40,004)
+#                                            pg_lock_monitor whole (47,240)
 #   pg_apb_regs (174,893)                    pg_apb_channel, one of sixteen, and
 #                                            pg_admission whole (22,438)
 #   pg_front_end (119,055)                   pg_nco_derotator at two of its four

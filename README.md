@@ -104,13 +104,15 @@ been measured, and checks that fail, are listed under known issues.
 | per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 30 min 15 s of wall time and 118 min of CPU time; 1,451,211 checks passed, 0 failed, with the listed `coherent.ber_2rc_h14` and noncoherent false-lock figure failing as known issues. A run of the same tree with a stale coverage exclusion, which failed only in the coverage report, took 14 min 54 s and 110 min | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.80 % of lines, 98.34 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
-| full-size synthesis, slow corner, 600 MHz, before placement, RTL at the start of this sign-off (before the control fixes, the detector split and the output gating) | coherent build: 1,179,026 cells, 159,621.5 um2 including 15 macros, WNS +115.7 ps, no violating endpoint. Noncoherent build: 1,340,196 cells, 180,899.0 um2 including 19 macros, WNS +152.1 ps, no violating endpoint | `make synth`, `make synth BUILD=noncoherent` |
-| layout | 6 of 16 blocks pass at both corners with every net routed and no DRC violation; the others did not finish or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
+| full-size synthesis, slow corner, 600 MHz, before placement | coherent build, on the RTL before the refinement limit and the layout size parameters: 1,173,279 cells, 158,523.5 um2 including 15 macros (8,629.0 um2), WNS -14.3 ps at one endpoint, the 22 x 9 partial product of the second Horner step in `pg_farrow` (`i_horner_s6` to `i_product_low_s7`), every other endpoint met; 43 min and 4.4 GB (a listed failure). Noncoherent build: see below | `make synth`, `make synth BUILD=noncoherent` |
+| layout | 6 of 20 blocks pass at both corners with every net routed and no DRC violation; the others did not finish or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist (same RTL as the synthesis row): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
-| netlist bit-exact run | not run on the full-size netlist (see known issues). The shortened run (one GMSK channel, 140 symbols) passes on the RTL elaborated by Yosys, 3 of 3 beats equal to the bit-true model | `make gate-sim` |
+| netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
 
 Unit synthesis at the slow corner and 600 MHz before placement, from
-`make synth-unit UNIT=name` on the present RTL:
+`make synth-unit UNIT=name`. The rows of `pg_loop_filters` and `pg_apb_regs`
+are from the RTL before the false-lock band, the gain schedule and the
+refinement limit, and the lock monitor row is from the present RTL:
 
 | unit | cells | area, um2 | worst setup slack |
 |---|---|---|---|
@@ -122,6 +124,7 @@ Unit synthesis at the slow corner and 600 MHz before placement, from
 | `pg_viterbi` | 53,772 | 7,736.9 (5 macros) | +457.5 ps |
 | `pg_error_detectors` | 134,086 | 17,175.4 | +249.7 ps |
 | `pg_loop_filters` with the lock monitor | 105,725 | 13,627.2 | +442.0 ps |
+| `pg_lock_monitor` | 47,240 | 6,298.0 | +534.3 ps |
 | `pg_egress` | 27,853 | 3,759.9 | +309.7 ps |
 | `pg_apb_regs` | 179,039 | 24,012.6 | +298.6 ps |
 
@@ -139,7 +142,7 @@ run through their repeated sub-blocks. Slack is in ps.
 
 | block | run as | cells | DRC | WC setup, hold | BC setup, hold | result |
 |---|---|---|---|---|---|---|
-| `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 8,305 | 0 | 17.2, 26.5 | 352.7, 12.4 | pass on the RTL before the false-lock band and gain schedule registers |
+| `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 9,638 | 0 | 3.1, 23.2 | 350.3, 12.6 | pass on the present RTL (18 min, 3.2 GB) |
 | `pg_bmu_project` | one of four in `pg_bmu` | 7,649 | 0 | 11.0, 40.4 | 596.7, 9.3 | pass |
 | `pg_vit_best` | whole, in `pg_viterbi` | 1,165 | 0 | 365.5, 44.9 | 779.4, 25.1 | pass on the present RTL (5 min, 1.3 GB) |
 | `pg_det_project` | one of ten in `pg_error_detectors` | 4,843 | 0 | 147.6, 41.2 | 945.5, 20.7 | pass on the present RTL (24 min, 2.1 GB) |
@@ -149,15 +152,23 @@ run through their repeated sub-blocks. Slack is in ps.
 | `pg_det_queue` | whole (8 entries of 486 bits) | | | | | not finished |
 | `pg_egress` | whole | 27,853 | | | | not finished |
 | `pg_det_lock_stats` | whole (`Y_W` 19, `SUM_W` 22) | | | | | fail in its first attempt: stopped by its 10 GB address-space cap in detailed routing after 38 min (9.5 GB resident) |
-| `pg_sample_fifo`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
+| `pg_vit_acs` | whole, in `pg_viterbi` | 22,273 | | | | fail in its first attempt: stopped by its 5 GB address-space cap in detailed routing at 40 % after 7 min (4.3 GB resident) |
+| `pg_farrow_reduced` | `pg_farrow` at two outputs, a 7-sample line, two history rows and two job slots | 29,311 | | | | not run |
+| `pg_mf_lane_6tap` | one `pg_mf_lane` at 6 taps | 27,078 | | | | not run |
+| `pg_profile_store_2profile` | `pg_profile_store` at two profiles | 27,404 | | | | not run |
+| `pg_bmu_reduced` | `pg_bmu` at one branch end, two projections and one channel and profile of configuration | 21,312 | | | | not run |
+| `pg_sample_fifo`, `pg_lock_monitor` (47,240 cells), `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
 
-What no block covers, so that its layout timing is unchecked: the top-level
-logic of every unit (for example 47,166 cells around the projections of
-`pg_bmu`, 25,540 around the FIFO of `pg_ingress`, 58,907 in
-`pg_profile_store`), `pg_farrow` (54,552 cells, whose `LANES` parameter does
-not reduce its sample line), the three `pg_mf_lane` instances (about 89,000
-cells each, with an adder tree written for 20 taps) and the paths between
-units, which are checked only against port budgets of 30 % of the period.
+`pg_farrow`, `pg_mf_lane`, `pg_profile_store` and `pg_bmu` have size
+parameters for their reduced blocks, whose defaults are the shipped sizes
+(see the microarchitecture, Layout sizes). What no block covers, so that its
+layout timing is unchecked: the top-level logic of the other split units
+(for example 25,540 cells around the FIFO of `pg_ingress`), which cannot be
+brought within about 30,000 cells without reducing sub-units that have no
+size parameter (the write queue and sample FIFO of `pg_ingress`, the lock
+statistics of `pg_error_detectors`, the trellis of `pg_viterbi`), and the
+paths between units, which are checked only against port budgets of 30 % of
+the period.
 
 ## Known issues
 
@@ -172,14 +183,14 @@ without failing the per-landing run.
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol (coherent) and 3e-3 (noncoherent). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
-| Full-size synthesis predates the control fixes, the detector split and the output gating (`make synth`) | Both builds met setup on the RTL of the start of sign-off. The changed units were synthesized alone on the present RTL (table above), and the whole design was not synthesized again |
-| Layout passes for 6 of 16 blocks (`make pnr-report`) | `pg_scheduler` passes with its clock pin on M6, and `pg_vit_best` passes on the present RTL. `pg_apb_channel` and `pg_scheduler` passed on the RTL before the channel configuration grew by the false-lock band and schedule fields (57 bits), which the scheduler leaves unused. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. The first attempt at `pg_det_lock_stats` stopped at its 10 GB memory cap in detailed routing. `pg_sample_fifo`, `pg_vit_acs`, `pg_lock_monitor`, `pg_admission`, one line bank and the two-lane derotator were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The whole design, the units above about 40,000 cells and the logic between units are covered only as the Layout section says |
-| The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim`) | The netlist simulates at about one cycle a second in Icarus on a loaded machine and the shortened run needs about 9,100 cycles, so it did not finish in the session. The compile takes 12.4 GB. It passed before on a netlist with seven of ten units at gate level |
+| Full-size synthesis misses 600 MHz by 14.3 ps at one endpoint before placement in the coherent build (`make synth`) | The second Horner step of `pg_farrow` multiplies a 22-bit value by the low 9 bits of the fraction in one stage, and in the full-size netlist that path takes 1,620.9 ps against 1,606.6 ps available. The unit alone meets timing with +71.4 ps (`make synth-unit UNIT=pg_front_end`). The fix, a narrower partial product in that stage, is not yet made. The run predates the refinement limit, which adds a 4-bit count per channel to the lock monitor (47,240 cells and +534.3 ps alone in `make synth-unit UNIT=pg_lock_monitor`), and the layout size parameters, whose defaults were checked as the verification chapter says (Layout size parameters) |
+| Layout passes for 6 of 20 blocks (`make pnr-report`) | `pg_apb_channel`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. The first attempts at `pg_det_lock_stats` and `pg_vit_acs` stopped at their memory caps (10 GB and 5 GB) in detailed routing. `pg_sample_fifo`, `pg_lock_monitor`, `pg_admission`, one line bank, the two-lane derotator and the four reduced blocks were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_ingress`, `pg_error_detectors`, `pg_viterbi`, `pg_apb_regs`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
+| The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted within the memory rule of this machine. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
 | A locked channel that loses lock on one window with a low `c_ref` runs the whole frequency gain schedule again | Every transition into state 0 restarts the schedule from the acquisition gain, so with a schedule (coherent 2RC) one false loss costs the schedule and the windows of states 3 and 1 before the next lock. Found in the review of the schedule |
 | The random scenarios of the loops bench rarely hold a false-lock run in tracking (`make unit-loops`) | Only the directed `reseed_run` scenario drives a run of false-lock windows below `R` in tracking, and the random scenarios give one to four losses per seed in the coherent build |
-| The noncoherent build misses the false-lock target (`make target-false-lock-rtl`: 18 of 20, 19 required) | Runs 9105 (no lock) and 9117 (late) wait at a timing false lock in state 3, where the monitor sum of the target's receiver (TED on pulses 0 and 1) lies at 23 to 54 per symbol, below the locked sum of the BER-test receiver. An upper band edge low enough to catch it (22 per symbol) re-seeds locked channels of the BER-test receiver (145 of 200 tracking at 12 dB in the double-precision model), and without `c_phase` the noncoherent build has no second statistic. The coherent build meets the target |
+| The noncoherent build misses the false-lock target (`make target-false-lock-rtl`: 18 of 20, 19 required) | Runs 9105 (no lock) and 9117 (late) wait at a timing false lock in state 3, where the monitor sum of the target's receiver (TED on pulses 0 and 1) lies at 23 to 54 per symbol, below the locked sum of the BER-test receiver. An upper band edge low enough to catch it (22 per symbol) re-seeds locked channels of the BER-test receiver (145 of 200 tracking at 12 dB in the double-precision model), and without `c_phase` the noncoherent build has no second statistic. The refinement limit ends such a wait only after 15 windows of 4,096 symbols, longer than the run. The coherent build meets the target |
 | `reset_neighbours` checks `DROP_COUNT` exactly only where no input beat falls between the last `STATUS` read that shows the reset pending and the first that shows it done (`make test-top`: 2 of 5 resets in the coherent build, 3 of 5 in the noncoherent build) | The bench records the cycle of every beat and APB access and bounds the drops of each reset from that record, because polling `STATUS` tells the end of the reset only to within a read. A fault that drops and counts one sample more, within that gap, moves the count and the context start in the model together, as before |
 | The run time of the per-landing run varies from run to run and reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 30 minutes 15 seconds of wall time and 118 minutes of CPU time, and a run of nearly the same tree before it 14 minutes 54 seconds and 110 minutes. An earlier run of the flow took 176 minutes of CPU time. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) the same flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
 | Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.80 % of lines and 98.34 % of branches against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
