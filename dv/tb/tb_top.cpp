@@ -350,6 +350,10 @@ pg::Config detection_config(const LoopSettings &loop, uint32_t symrate) {
   config.reg[pg::REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
   config.reg[pg::REG_FALSE_HIGH] = 0x7FFFFFFFu;
   config.reg[pg::REG_FALSE_LOW] = 0x80000000u;
+
+  // the frequency threshold is never met, so the refinement limit is off to keep every channel in
+  // state 3, as in the detection-loss target's models
+  config.reg[pg::REG_LOCK_WINDOW] &= ~(0xFu << 20);
   return config;
 }
 
