@@ -1,18 +1,20 @@
 module pg_vit_reference
   import pg_pkg::*;
 #(
-    parameter  int unsigned ENDS  = 4,
-    localparam int unsigned REF_W = 2 * Q_W
+    parameter  int unsigned TRELLIS_STATES  = STATES,
+    parameter  int unsigned ENDS            = 4,
+    localparam int unsigned TRELLIS_STATE_W = $clog2(TRELLIS_STATES),
+    localparam int unsigned REF_W           = 2 * Q_W
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             select_valid_s1,
-    input  logic [    STATES-1:0][   REF_W-1:0]              old_reference_s1,
-    input  logic [      ENDS-1:0][BRANCHES-1:0][STATE_W-1:0] start_state_s1,
-    input  logic [      ENDS-1:0][BRANCHES-1:0][  REF_W-1:0] correlation_s1,
-    input  logic [BM_SHIFT_W-1:0]                            bm_shift_s1,
-    output logic [      ENDS-1:0][BRANCHES-1:0][   BM_W-1:0] branch_metric_s6,
-    output logic [      ENDS-1:0][BRANCHES-1:0][  REF_W-1:0] candidate_reference_s6
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         select_valid_s1,
+    input  logic [TRELLIS_STATES-1:0][   REF_W-1:0]                      old_reference_s1,
+    input  logic [          ENDS-1:0][BRANCHES-1:0][TRELLIS_STATE_W-1:0] start_state_s1,
+    input  logic [          ENDS-1:0][BRANCHES-1:0][          REF_W-1:0] correlation_s1,
+    input  logic [    BM_SHIFT_W-1:0]                                    bm_shift_s1,
+    output logic [          ENDS-1:0][BRANCHES-1:0][           BM_W-1:0] branch_metric_s6,
+    output logic [          ENDS-1:0][BRANCHES-1:0][          REF_W-1:0] candidate_reference_s6
 );
 
   localparam int unsigned SPLIT_W = Q_W / 2;

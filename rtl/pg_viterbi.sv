@@ -1,30 +1,36 @@
 module pg_viterbi
   import pg_pkg::*;
 #(
-    parameter bit COHERENT = 1'b1
+    parameter bit COHERENT = 1'b1,
+    parameter int unsigned ENDS = BRANCHES_PER_CYCLE / BRANCHES,
+    parameter int unsigned CONFIG_CHANNELS = NUM_CHANNELS,
+    parameter int unsigned CONFIG_PROFILES = PROFILES
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  chan_cfg_t  [      NUM_CHANNELS-1:0]            regs_active_cfg,
-    input  profile_t   [          PROFILES-1:0]            regs_profiles,
-    input  logic                                           bmu_vit_valid,
-    input  logic       [                   1:0]            bmu_vit_cycle,
-    input  job_t                                           bmu_vit_job,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  chan_cfg_t  [CONFIG_CHANNELS-1:0]            regs_active_cfg,
+    input  profile_t   [CONFIG_PROFILES-1:0]            regs_profiles,
+    input  logic                                        bmu_vit_valid,
+    input  logic       [                1:0]            bmu_vit_cycle,
+    input  job_t                                        bmu_vit_job,
     // each build reads one of the two metric inputs
     // verilator lint_off UNUSEDSIGNAL
-    input  logic       [BRANCHES_PER_CYCLE-1:0][ BM_W-1:0] bmu_vit_metrics,
-    input  logic       [BRANCHES_PER_CYCLE-1:0][2*Q_W-1:0] bmu_vit_correlations,
+    input  logic       [  ENDS*BRANCHES-1:0][ BM_W-1:0] bmu_vit_metrics,
+    input  logic       [  ENDS*BRANCHES-1:0][2*Q_W-1:0] bmu_vit_correlations,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                           vit_det_valid,
-    output job_t                                           vit_det_job,
-    output depth_one_t                                     vit_det_branch,
-    output logic                                           vit_egress_valid,
-    output decision_t                                      vit_egress_decision
+    output logic                                        vit_det_valid,
+    output job_t                                        vit_det_job,
+    output depth_one_t                                  vit_det_branch,
+    output logic                                        vit_egress_valid,
+    output decision_t                                   vit_egress_decision
 );
 
   localparam int unsigned CYCLE_W = 2;
-  localparam int unsigned ENDS = BRANCHES_PER_CYCLE / BRANCHES;
-  localparam int unsigned QUARTERS = STATES / ENDS;
+  localparam int unsigned END_W = $clog2(ENDS);
+  localparam int unsigned METRICS = ENDS * BRANCHES;
+  localparam int unsigned TRELLIS_STATES = ENDS * SLOT_CYCLES;
+  localparam int unsigned TRELLIS_STATE_W = $clog2(TRELLIS_STATES);
+  localparam int unsigned QUARTERS = TRELLIS_STATES / ENDS;
   localparam int unsigned ROWS = NUM_CHANNELS * QUARTERS;
   localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
   localparam int unsigned REF_W = 2 * Q_W;
@@ -42,10 +48,24 @@ module pg_viterbi
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned NUM_STATES_W = STATE_W + 1;
   localparam int unsigned STATE_CONTEXT_W = COHERENT ? PM_W + SURV_W : PM_W + SURV_W + 2 * REF_W;
-  localparam int unsigned PAYLOAD_W = COHERENT ? 2 * SYMBOL_W + STATE_W
-      : 2 * SYMBOL_W + STATE_W + REF_W;
+  localparam int unsigned PAYLOAD_W = COHERENT ? 2 * SYMBOL_W + TRELLIS_STATE_W
+      : 2 * SYMBOL_W + TRELLIS_STATE_W + REF_W;
   localparam logic [CYCLE_W-1:0] LAST_CYCLE = CYCLE_W'(SLOT_CYCLES - 1);
   localparam int unsigned DEPTH_ONE_JOB = FIRST_MF_JOB + 1;
+  localparam int unsigned BEST_GROUP = 4;
+
+  // A reduced build takes ENDS ending states a cycle, so its trellis has four
+  // times as many states, and it keeps the low bits of the start states in the
+  // profile tables. It reads the configuration of the low channels and
+  // profiles only, so a higher number reads that of a lower one.
+  localparam bit SIZES_VALID = ((ENDS == 2) || (ENDS == BEST_GROUP)) &&
+      (METRICS <= BRANCHES_PER_CYCLE) && (CONFIG_CHANNELS <= NUM_CHANNELS) &&
+      ((CONFIG_CHANNELS & (CONFIG_CHANNELS - 1)) == 0) && (CONFIG_PROFILES <= PROFILES) &&
+      ((CONFIG_PROFILES & (CONFIG_PROFILES - 1)) == 0);
+
+  if (!SIZES_VALID) begin : g_size_error
+    $error("pg_viterbi size out of range");
+  end
 
   typedef struct packed {
     logic signed [Q_W-1:0] q;
@@ -64,7 +84,7 @@ module pg_viterbi
   typedef logic [ENDS-1:0][STATE_CONTEXT_W-1:0] stored_row_t;
 
   typedef struct packed {
-    logic [ENDS-1:0][BRANCHES-1:0][STATE_W-1:0] start_state;
+    logic [ENDS-1:0][BRANCHES-1:0][TRELLIS_STATE_W-1:0] start_state;
     logic [ENDS-1:0][BRANCHES-1:0][SYMBOL_W-1:0] symbol;
     logic [BRANCHES-1:0] branch_enable;
     logic [ENDS-1:0] end_enable;
@@ -86,14 +106,14 @@ module pg_viterbi
     logic fresh_context;
     logic write_context;
     logic send_decision;
-    logic [STATES-1:0][BRANCH_W-1:0] predecessor;
+    logic [TRELLIS_STATES-1:0][BRANCH_W-1:0] predecessor;
   } job_entry_t;
 
   typedef struct packed {
     reference_t start_reference;
     logic [SYMBOL_W-1:0] decision;
     logic [SYMBOL_W-1:0] symbol;
-    logic [STATE_W-1:0] start_state;
+    logic [TRELLIS_STATE_W-1:0] start_state;
   } best_payload_t;
 
   function automatic logic [BRANCHES-1:0] branch_enables(input logic [1:0] bits_per_symbol);
@@ -105,21 +125,25 @@ module pg_viterbi
   endfunction
 
   // job slots
+  channel_t input_channel;
   chan_cfg_t input_cfg;
+  logic [PROFILE_W-1:0] input_profile;
   profile_header_t input_header;
   logic [SLOT_W-1:0] input_slot;
   logic input_first_cycle;
   job_entry_t input_entry;
   job_entry_t [JOB_SLOTS-1:0] job_table;
-  logic [NUM_CHANNELS-1:0][STATES-1:0][BRANCH_W-1:0] predecessor_table;
+  logic [NUM_CHANNELS-1:0][TRELLIS_STATES-1:0][BRANCH_W-1:0] predecessor_table;
 
-  assign input_cfg = regs_active_cfg[bmu_vit_job.channel];
-  assign input_header = regs_profiles[input_cfg.profile].header;
+  assign input_channel = bmu_vit_job.channel & channel_t'(CONFIG_CHANNELS - 1);
+  assign input_cfg = regs_active_cfg[input_channel];
+  assign input_profile = input_cfg.profile & PROFILE_W'(CONFIG_PROFILES - 1);
+  assign input_header = regs_profiles[input_profile].header;
   assign input_first_cycle = bmu_vit_valid && (bmu_vit_cycle == '0);
 
   always_comb begin
     input_entry.job = bmu_vit_job;
-    input_entry.profile = input_cfg.profile;
+    input_entry.profile = input_profile;
     input_entry.num_states = input_header.num_states;
     input_entry.bits_per_symbol = input_header.bits_per_symbol;
     input_entry.tilt_step = input_header.tilt_step;
@@ -217,7 +241,7 @@ module pg_viterbi
 
   always_comb begin
     for (int k = 0; k < ENDS; k++) begin
-      branches_s4[k] = regs_profiles[entry_s4.profile].table_entries[{tag_s[4].cycle, CYCLE_W'(k)}];
+      branches_s4[k] = regs_profiles[entry_s4.profile].table_entries[{tag_s[4].cycle, END_W'(k)}];
     end
   end
 
@@ -225,11 +249,10 @@ module pg_viterbi
     if (tag_s[4].valid) begin
       for (int k = 0; k < ENDS; k++) begin
         for (int j = 0; j < BRANCHES; j++) begin
-          group_s5.start_state[k][j] <= branches_s4[k][j].start_state;
+          group_s5.start_state[k][j] <= TRELLIS_STATE_W'(branches_s4[k][j].start_state);
           group_s5.symbol[k][j] <= branches_s4[k][j].symbol;
         end
-        group_s5.end_enable[k] <= NUM_STATES_W'({tag_s[4].cycle, CYCLE_W'(k)})
-            < entry_s4.num_states;
+        group_s5.end_enable[k] <= NUM_STATES_W'({tag_s[4].cycle, END_W'(k)}) < entry_s4.num_states;
       end
       group_s5.branch_enable <= branch_enables(entry_s4.bits_per_symbol);
     end
@@ -242,7 +265,7 @@ module pg_viterbi
 
   if (COHERENT) begin : g_coherent
     // metrics wait for the last context row
-    logic [ACS_STAGE:1][BRANCHES_PER_CYCLE-1:0][BM_W-1:0] metrics_s;
+    logic [ACS_STAGE:1][METRICS-1:0][BM_W-1:0] metrics_s;
 
     always_ff @(posedge clk) begin
       if (tag_s0.valid) begin
@@ -259,9 +282,9 @@ module pg_viterbi
     assign metrics_acs = metrics_s[ACS_STAGE];
     assign candidate_acs = '0;
   end else begin : g_noncoherent
-    logic [5:1][BRANCHES_PER_CYCLE-1:0][REF_W-1:0] correlations_s;
+    logic [5:1][METRICS-1:0][REF_W-1:0] correlations_s;
     trellis_group_t [ACS_STAGE:6] group_s;
-    logic [STATES-1:0][REF_W-1:0] old_reference_s5;
+    logic [TRELLIS_STATES-1:0][REF_W-1:0] old_reference_s5;
     // verilator lint_off UNUSEDSIGNAL
     job_entry_t entry_s5;
     // verilator lint_on UNUSEDSIGNAL
@@ -288,13 +311,14 @@ module pg_viterbi
     assign entry_s5 = job_table[tag_s[5].slot];
 
     always_comb begin
-      for (int e = 0; e < STATES; e++) begin
+      for (int e = 0; e < TRELLIS_STATES; e++) begin
         old_reference_s5[e] = bank[tag_s[5].slot[BANK_W-1:0]][e/ENDS][e%ENDS].state_reference;
       end
     end
 
     pg_vit_reference #(
-        .ENDS(ENDS)
+        .TRELLIS_STATES(TRELLIS_STATES),
+        .ENDS          (ENDS)
     ) u_reference (
         .clk                   (clk),
         .rst_n                 (rst_n),
@@ -311,23 +335,23 @@ module pg_viterbi
   end
 
   // add, compare, select
-  logic [STATES-1:0][PM_W-1:0] old_metric_acs;
-  logic [STATES-1:0][SURV_W-1:0] old_survivor_acs;
+  logic [TRELLIS_STATES-1:0][PM_W-1:0] old_metric_acs;
+  logic [TRELLIS_STATES-1:0][SURV_W-1:0] old_survivor_acs;
   logic [ENDS-1:0][BRANCHES-1:0][BRANCH_PAYLOAD_W-1:0] branch_payload_acs;
-  logic [STATES-1:0][STATE_PAYLOAD_W-1:0] state_payload_acs;
+  logic [TRELLIS_STATES-1:0][STATE_PAYLOAD_W-1:0] state_payload_acs;
   logic [ENDS-1:0][BRANCH_PAYLOAD_W-1:0] branch_payload_write;
   logic [ENDS-1:0][STATE_PAYLOAD_W-1:0] state_payload_write;
   logic acs_valid_write;
   logic [ENDS-1:0][PM_W-1:0] new_metric_write;
   logic [ENDS-1:0][SURV_W-1:0] new_survivor_write;
   logic [ENDS-1:0][BRANCH_W-1:0] winner_write;
-  logic [ENDS-1:0][STATE_W-1:0] winner_start_write;
+  logic [ENDS-1:0][TRELLIS_STATE_W-1:0] winner_start_write;
   reference_t [ENDS-1:0] new_reference_write;
   reference_t [ENDS-1:0][1:0] start_references_write;
 
   // survivors are selected a cycle after the metrics, from the same bank
   always_comb begin
-    for (int e = 0; e < STATES; e++) begin
+    for (int e = 0; e < TRELLIS_STATES; e++) begin
       old_metric_acs[e] = bank[tag_s[ACS_STAGE].slot[BANK_W-1:0]][e/ENDS][e%ENDS].metric;
       old_survivor_acs[e] = bank[tag_s[ACS_STAGE+1].slot[BANK_W-1:0]][e/ENDS][e%ENDS].survivor;
       state_payload_acs[e] = STATE_PAYLOAD_W'({
@@ -349,7 +373,7 @@ module pg_viterbi
   end
 
   pg_vit_acs #(
-      .STATES          (STATES),
+      .STATES          (TRELLIS_STATES),
       .ENDS            (ENDS),
       .BRANCHES        (BRANCHES),
       .METRIC_W        (PM_W),
@@ -399,7 +423,7 @@ module pg_viterbi
       write_row[k].metric = new_metric_write[k];
       write_row[k].survivor = new_survivor_write[k];
       context_write_data[k] = STATE_CONTEXT_W'(write_row[k]);
-      end_enable_write[k] = NUM_STATES_W'({tag_s[WRITE_STAGE].cycle, CYCLE_W'(k)})
+      end_enable_write[k] = NUM_STATES_W'({tag_s[WRITE_STAGE].cycle, END_W'(k)})
           < entry_write.num_states;
     end
   end
@@ -408,7 +432,7 @@ module pg_viterbi
     if (context_write_enable) begin
       for (int k = 0; k < ENDS; k++) begin
         predecessor_table[entry_write.job.channel][{
-          tag_s[WRITE_STAGE].cycle, CYCLE_W'(k)
+          tag_s[WRITE_STAGE].cycle, END_W'(k)
         }] <= winner_write[k];
       end
     end
@@ -417,6 +441,9 @@ module pg_viterbi
   // best state
   best_payload_t [ENDS-1:0] payload_write;
   logic [ENDS-1:0][PAYLOAD_W-1:0] group_payload_write;
+  logic [BEST_GROUP-1:0] best_enable_write;
+  logic [BEST_GROUP-1:0][PM_W-1:0] best_metric_write;
+  logic [BEST_GROUP-1:0][PAYLOAD_W-1:0] best_payload_write;
   logic best_valid;
   logic [SLOT_W-1:0] best_slot;
   logic [PAYLOAD_W-1:0] best_group_payload;
@@ -432,6 +459,11 @@ module pg_viterbi
     end
   end
 
+  // a reduced trellis leaves the upper ends of the group disabled
+  assign best_enable_write  = BEST_GROUP'(end_enable_write);
+  assign best_metric_write  = $bits(best_metric_write)'(new_metric_write);
+  assign best_payload_write = $bits(best_payload_write)'(group_payload_write);
+
   pg_vit_best #(
       .METRIC_W (PM_W),
       .PAYLOAD_W(PAYLOAD_W),
@@ -443,9 +475,9 @@ module pg_viterbi
       .group_valid_s1  (acs_valid_write),
       .group_cycle_s1  (tag_s[WRITE_STAGE].cycle),
       .group_tag_s1    (tag_s[WRITE_STAGE].slot),
-      .group_enable_s1 (end_enable_write),
-      .group_metric_s1 (new_metric_write),
-      .group_payload_s1(group_payload_write),
+      .group_enable_s1 (best_enable_write),
+      .group_metric_s1 (best_metric_write),
+      .group_payload_s1(best_payload_write),
       .best_valid_s4   (best_valid),
       .best_tag_s4     (best_slot),
       .best_payload_s4 (best_group_payload)
@@ -488,7 +520,7 @@ module pg_viterbi
         vit_det_branch.angle[p] <= depth_one_angle[p] + depth_one_tilt;
       end
       vit_det_branch.symbol <= best_payload.symbol;
-      vit_det_branch.end_state <= best_payload.start_state;
+      vit_det_branch.end_state <= STATE_W'(best_payload.start_state);
       vit_det_branch.predecessor <= depth_one_predecessor;
       vit_egress_decision.channel <= entry_best.job.channel;
       vit_egress_decision.symbol_number <= entry_best.job.index - job_index_t'(FIRST_DECISION_JOB);
