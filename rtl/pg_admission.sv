@@ -1,22 +1,24 @@
 module pg_admission
   import pg_pkg::*;
-(
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic            [NUM_CHANNELS-1:0] admission_request,
-    input logic            [NUM_CHANNELS-1:0] admission_flushed,
-    input chan_cfg_t       [NUM_CHANNELS-1:0] shadow_cfg,
-    input chan_cfg_t       [NUM_CHANNELS-1:0] active_cfg,
-    input profile_header_t [    PROFILES-1:0] profile_header,
+    input logic            [CHANNELS-1:0] admission_request,
+    input logic            [CHANNELS-1:0] admission_flushed,
+    input chan_cfg_t       [CHANNELS-1:0] shadow_cfg,
+    input chan_cfg_t       [CHANNELS-1:0] active_cfg,
+    input profile_header_t [PROFILES-1:0] profile_header,
 
-    output logic           [NUM_CHANNELS-1:0] admission_result_valid,
-    output logic                              admission_accept,
-    output refuse_reason_e                    admission_reason,
-    output logic                              admission_new_context,
-    output logic                              admission_flush_needed,
-    output chan_cfg_t                         admission_cfg,
-    output logic           [NUM_CHANNELS-1:0] admission_busy,
+    output logic           [CHANNELS-1:0] admission_result_valid,
+    output logic                          admission_accept,
+    output refuse_reason_e                admission_reason,
+    output logic                          admission_new_context,
+    output logic                          admission_flush_needed,
+    output chan_cfg_t                     admission_cfg,
+    output logic           [CHANNELS-1:0] admission_busy,
 
     output logic [APB_DATA_W-1:0] load_symbol,
     output logic [APB_DATA_W-1:0] load_input
@@ -26,6 +28,10 @@ module pg_admission
   localparam int unsigned INPUT_RATE_W = RATE_PRODUCT_W - SPS_FRAC_W;
   localparam int unsigned TOTAL_W = 24;
   localparam int unsigned CONTEXT_W = PROFILE_W + 3 * PULSES + 2 * PULSE_W + SYMRATE_W + SPS_W;
+
+  if (CHANNELS < 1 || CHANNELS > 2 ** CHANNEL_W) begin : g_channel_count_check
+    $error("pg_admission: CHANNELS %0d does not fit the channel index", CHANNELS);
+  end
 
   // fields whose change starts a new context
   // verilator lint_off UNUSEDSIGNAL
@@ -54,19 +60,19 @@ module pg_admission
 
   admission_state_e state;
   logic [CHANNEL_W-1:0] channel;
-  logic [NUM_CHANNELS-1:0] channel_onehot;
+  logic [CHANNELS-1:0] channel_onehot;
 
   // lowest requesting channel first
   logic [CHANNEL_W-1:0] request_first;
-  logic [NUM_CHANNELS-1:0] request_first_onehot;
+  logic [CHANNELS-1:0] request_first_onehot;
 
   always_comb begin
     request_first        = '0;
     request_first_onehot = '0;
-    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
       if (admission_request[c]) begin
         request_first        = CHANNEL_W'(c);
-        request_first_onehot = NUM_CHANNELS'(1) << c;
+        request_first_onehot = CHANNELS'(1) << c;
       end
     end
   end
@@ -104,7 +110,7 @@ module pg_admission
   logic [CONTEXT_W-1:0] old_context;
   logic [INPUT_RATE_W-1:0] old_input_rate;
   logic old_flushed;
-  logic [NUM_CHANNELS-1:0][INPUT_RATE_W-1:0] input_rate;
+  logic [CHANNELS-1:0][INPUT_RATE_W-1:0] input_rate;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,7 +265,7 @@ module pg_admission
     end
   end
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_input_rate
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_input_rate
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         input_rate[c] <= '0;

@@ -1,7 +1,9 @@
 module pg_apb_regs
   import pg_pkg::*;
 #(
-    parameter bit COHERENT = 1'b1
+    parameter bit COHERENT = 1'b1,
+    parameter int unsigned CHANNELS = NUM_CHANNELS,
+    parameter int unsigned PROFILE_COUNT = PROFILES
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,32 +20,37 @@ module pg_apb_regs
     output logic                  apb_pslverr,
     output logic                  irq,
 
-    output chan_cfg_t [NUM_CHANNELS-1:0] regs_active_cfg,
-    output profile_t  [    PROFILES-1:0] regs_profiles,
-    output logic      [NUM_CHANNELS-1:0] regs_sched_hold,
-    output logic      [NUM_CHANNELS-1:0] regs_context_start,
-    output logic      [NUM_CHANNELS-1:0] regs_commit_applied,
-    output logic      [NUM_CHANNELS-1:0] regs_ingress_accept,
-    output logic      [NUM_CHANNELS-1:0] regs_ingress_flush,
-    output logic      [NUM_CHANNELS-1:0] regs_egress_flush_request,
-    output logic      [NUM_CHANNELS-1:0] regs_egress_discard,
-    input  logic      [NUM_CHANNELS-1:0] egress_regs_flush_done,
+    output chan_cfg_t [     CHANNELS-1:0] regs_active_cfg,
+    output profile_t  [PROFILE_COUNT-1:0] regs_profiles,
+    output logic      [     CHANNELS-1:0] regs_sched_hold,
+    output logic      [     CHANNELS-1:0] regs_context_start,
+    output logic      [     CHANNELS-1:0] regs_commit_applied,
+    output logic      [     CHANNELS-1:0] regs_ingress_accept,
+    output logic      [     CHANNELS-1:0] regs_ingress_flush,
+    output logic      [     CHANNELS-1:0] regs_egress_flush_request,
+    output logic      [     CHANNELS-1:0] regs_egress_discard,
+    input  logic      [     CHANNELS-1:0] egress_regs_flush_done,
 
-    input logic          [NUM_CHANNELS-1:0][             1:0] sched_regs_in_flight,
-    input job_index_t    [NUM_CHANNELS-1:0]                   sched_regs_job_index,
-    input logic          [NUM_CHANNELS-1:0][FIFO_COUNT_W-1:0] fifo_regs_level,
-    input logic          [NUM_CHANNELS-1:0]                   ingress_regs_drop,
-    input logic          [NUM_CHANNELS-1:0]                   front_regs_slip,
-    input logic          [NUM_CHANNELS-1:0]                   monitor_regs_lock,
-    input logic          [NUM_CHANNELS-1:0]                   monitor_regs_loss,
-    input logic          [NUM_CHANNELS-1:0]                   monitor_regs_false_lock,
-    input logic          [NUM_CHANNELS-1:0][             1:0] monitor_regs_lock_state,
-    input logic          [NUM_CHANNELS-1:0]                   monitor_regs_probe_running,
-    input probe_result_t                                      monitor_regs_probe
+    input logic          [CHANNELS-1:0][             1:0] sched_regs_in_flight,
+    input job_index_t    [CHANNELS-1:0]                   sched_regs_job_index,
+    input logic          [CHANNELS-1:0][FIFO_COUNT_W-1:0] fifo_regs_level,
+    input logic          [CHANNELS-1:0]                   ingress_regs_drop,
+    input logic          [CHANNELS-1:0]                   front_regs_slip,
+    input logic          [CHANNELS-1:0]                   monitor_regs_lock,
+    input logic          [CHANNELS-1:0]                   monitor_regs_loss,
+    input logic          [CHANNELS-1:0]                   monitor_regs_false_lock,
+    input logic          [CHANNELS-1:0][             1:0] monitor_regs_lock_state,
+    input logic          [CHANNELS-1:0]                   monitor_regs_probe_running,
+    input probe_result_t                                  monitor_regs_probe
 );
 
   localparam logic [31:0] BLOCK_ID = 32'h5047_4350;
-  localparam logic [31:0] BLOCK_BUILD = {16'd0, 8'(NUM_CHANNELS), 7'd0, COHERENT};
+  localparam logic [31:0] BLOCK_BUILD = {16'd0, 8'(CHANNELS), 7'd0, COHERENT};
+  localparam int unsigned CHANNEL_INDEXES = 2 ** CHANNEL_W;
+
+  if (CHANNELS < 1 || CHANNELS > CHANNEL_INDEXES) begin : g_channel_count_check
+    $error("pg_apb_regs: CHANNELS %0d does not fit the channel index", CHANNELS);
+  end
 
   typedef enum logic [3:0] {
     TARGET_NONE         = 4'd0,
@@ -147,11 +154,15 @@ module pg_apb_regs
   logic [PROFILES-1:0] profile_locked;
   logic access_error;
   logic write_commit;
-  logic [NUM_CHANNELS-1:0] admission_busy;
+  logic [CHANNELS-1:0] admission_busy;
+  logic [CHANNEL_INDEXES-1:0] admission_busy_view;
   logic shadow_write_held;
 
+  // a channel index past the last channel is never busy and reads zero
+  assign admission_busy_view = CHANNEL_INDEXES'(admission_busy);
+
   assign shadow_write_held = apb_pwrite && (decode_target == TARGET_CHANNEL)
-      && (decode_channel_word <= 6'h14) && admission_busy[decode_channel];
+      && (decode_channel_word <= 6'h14) && admission_busy_view[decode_channel];
   assign access_taken = apb_psel && apb_penable && !apb_pready && decode_valid
       && !shadow_write_held;
   assign profile_locked_now = profile_locked[decode_profile];
@@ -162,8 +173,8 @@ module pg_apb_regs
 
   // global registers
   logic [7:0] irq_enable;
-  logic [NUM_CHANNELS-1:0] irq_channels;
-  logic [NUM_CHANNELS-1:0][7:0] channel_event;
+  logic [CHANNELS-1:0] irq_channels;
+  logic [CHANNELS-1:0][7:0] channel_event;
   logic [APB_DATA_W-1:0] load_symbol;
   logic [APB_DATA_W-1:0] load_input;
 
@@ -175,7 +186,7 @@ module pg_apb_regs
     end
   end
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_irq
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_irq
     assign irq_channels[c] = |(channel_event[c] & irq_enable);
   end
 
@@ -188,19 +199,20 @@ module pg_apb_regs
   end
 
   // channels
-  chan_cfg_t [NUM_CHANNELS-1:0] shadow_cfg;
-  logic [NUM_CHANNELS-1:0] commit_pending;
-  logic [NUM_CHANNELS-1:0][APB_DATA_W-1:0] channel_read_data;
-  logic [NUM_CHANNELS-1:0] admission_request;
-  logic [NUM_CHANNELS-1:0] admission_result_valid;
+  chan_cfg_t [CHANNELS-1:0] shadow_cfg;
+  logic [CHANNELS-1:0] commit_pending;
+  logic [CHANNELS-1:0][APB_DATA_W-1:0] channel_read_data;
+  logic [CHANNEL_INDEXES-1:0][APB_DATA_W-1:0] channel_read_view;
+  logic [CHANNELS-1:0] admission_request;
+  logic [CHANNELS-1:0] admission_result_valid;
   logic admission_accept;
   refuse_reason_e admission_reason;
   logic admission_new_context;
   logic admission_flush_needed;
-  logic [NUM_CHANNELS-1:0] admission_flushed;
+  logic [CHANNELS-1:0] admission_flushed;
   chan_cfg_t admission_cfg;
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     logic channel_write;
     logic probe_empty;
     logic probe_done;
@@ -258,13 +270,22 @@ module pg_apb_regs
     );
   end
 
+  assign channel_read_view = (CHANNEL_INDEXES * APB_DATA_W)'(channel_read_data);
+
+  // a profile past the last one has a zero header, which admission refuses
   profile_header_t [PROFILES-1:0] profile_header;
 
-  for (genvar p = 0; p < PROFILES; p++) begin : g_profile_header
+  for (genvar p = 0; p < PROFILE_COUNT; p++) begin : g_profile_header
     assign profile_header[p] = regs_profiles[p].header;
   end
 
-  pg_admission u_admission (
+  for (genvar p = PROFILE_COUNT; p < PROFILES; p++) begin : g_absent_header
+    assign profile_header[p] = '0;
+  end
+
+  pg_admission #(
+      .CHANNELS(CHANNELS)
+  ) u_admission (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .admission_request     (admission_request),
@@ -292,7 +313,7 @@ module pg_apb_regs
     end else begin
       for (int p = 0; p < PROFILES; p++) begin
         profile_locked[p] <= 1'b0;
-        for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int c = 0; c < CHANNELS; c++) begin
           if ((regs_active_cfg[c].enable && (regs_active_cfg[c].profile == PROFILE_W'(p)))
               || (commit_pending[c] && shadow_cfg[c].enable
                   && (shadow_cfg[c].profile == PROFILE_W'(p)))) begin
@@ -303,7 +324,9 @@ module pg_apb_regs
     end
   end
 
-  pg_profile_store u_profile_store (
+  pg_profile_store #(
+      .PROFILE_COUNT(PROFILE_COUNT)
+  ) u_profile_store (
       .clk                (clk),
       .profile_write_valid(write_commit && (decode_target == TARGET_PROFILE)),
       .profile_index      (decode_profile),
@@ -324,7 +347,7 @@ module pg_apb_regs
       TARGET_IRQ_CHANNELS: read_data = APB_DATA_W'(irq_channels);
       TARGET_LOAD_SYMBOL:  read_data = load_symbol;
       TARGET_LOAD_INPUT:   read_data = load_input;
-      TARGET_CHANNEL:      read_data = channel_read_data[decode_channel];
+      TARGET_CHANNEL:      read_data = channel_read_view[decode_channel];
       TARGET_PROFILE:      read_data = profile_read_data;
       default:             read_data = '0;
     endcase
