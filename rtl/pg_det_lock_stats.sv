@@ -1,17 +1,18 @@
 module pg_det_lock_stats
   import pg_pkg::*;
 #(
-    parameter  bit          COHERENT = 1'b1,
-    parameter  int unsigned Y_W      = MF_W + 1,
-    parameter  int unsigned SUM_W    = Y_W + 3,
-    localparam int unsigned STAGES   = 11
+    parameter  bit          COHERENT    = 1'b1,
+    parameter  int unsigned PROJECTIONS = PULSES,
+    parameter  int unsigned Y_W         = MF_W + 1,
+    parameter  int unsigned SUM_W       = Y_W + 3,
+    localparam int unsigned STAGES      = 11
 ) (
     input  logic                                              clk,
     input  logic        [            STAGES-1:0]              det_stats_stage_valid,
-    input  mf_value_t   [            PULSES-1:0]              det_stats_ontime_s0,
-    input  logic        [            PULSES-1:0][ANGLE_W-1:0] det_stats_angle_s0,
+    input  mf_value_t   [       PROJECTIONS-1:0]              det_stats_ontime_s0,
+    input  logic        [       PROJECTIONS-1:0][ANGLE_W-1:0] det_stats_angle_s0,
     input  logic        [COHERENCE_WEIGHT_W-1:0]              det_stats_weight_s0,
-    input  logic        [            PULSES-1:0]              det_stats_mask_s4,
+    input  logic        [       PROJECTIONS-1:0]              det_stats_mask_s4,
     input  logic signed [           MON_Q_W-1:0]              det_stats_ref_i_s5,
     input  logic signed [           MON_Q_W-1:0]              det_stats_ref_q_s5,
     input  logic signed [               Y_W-1:0]              det_stats_yi_s5,
@@ -166,9 +167,9 @@ module pg_det_lock_stats
 
   // phase coherence
   if (COHERENT) begin : g_phase
-    logic signed [PULSES-1:0][Y_W-1:0] in_phase_proj_s4;
+    logic signed [PROJECTIONS-1:0][Y_W-1:0] in_phase_proj_s4;
 
-    for (genvar p = 0; p < PULSES; p++) begin : g_pulse
+    for (genvar p = 0; p < PROJECTIONS; p++) begin : g_pulse
       pg_det_project #(
           .VALUE_W (MF_W),
           .RESULT_W(Y_W)
@@ -189,6 +190,7 @@ module pg_det_lock_stats
     logic signed [SUM_W-1:0] in_phase_s6;
 
     pg_det_masked_sum #(
+        .TERMS (PROJECTIONS),
         .TERM_W(Y_W),
         .SUM_W (SUM_W)
     ) u_in_phase_sum (

@@ -1,24 +1,28 @@
 module pg_det_masked_sum
   import pg_pkg::*;
 #(
+    parameter int unsigned TERMS  = PULSES,
     parameter int unsigned TERM_W = MF_W + 2,
     parameter int unsigned SUM_W  = TERM_W + 2
 ) (
-    input  logic                                 clk,
-    input  logic                                 load_pairs_s4,
-    input  logic                                 load_total_s5,
-    input  logic        [PULSES-1:0]             det_sum_mask_s4,
-    input  logic        [PULSES-1:0][TERM_W-1:0] det_sum_terms_s4,
-    output logic signed [ SUM_W-1:0]             sum_det_total_s6
+    input  logic                                clk,
+    input  logic                                load_pairs_s4,
+    input  logic                                load_total_s5,
+    input  logic        [TERMS-1:0]             det_sum_mask_s4,
+    input  logic        [TERMS-1:0][TERM_W-1:0] det_sum_terms_s4,
+    output logic signed [SUM_W-1:0]             sum_det_total_s6
 );
 
   logic signed [SUM_W-1:0] masked_s4[PULSES];
   logic signed [SUM_W-1:0] pair_low_s5;
   logic signed [SUM_W-1:0] pair_high_s5;
 
-  always_comb begin
-    for (int p = 0; p < PULSES; p++) begin
-      masked_s4[p] = det_sum_mask_s4[p] ? SUM_W'($signed(det_sum_terms_s4[p])) : '0;
+  // fewer terms leave the upper pair at zero
+  for (genvar p = 0; p < PULSES; p++) begin : g_term
+    if (p < TERMS) begin : g_used
+      assign masked_s4[p] = det_sum_mask_s4[p] ? SUM_W'($signed(det_sum_terms_s4[p])) : '0;
+    end else begin : g_unused
+      assign masked_s4[p] = '0;
     end
   end
 

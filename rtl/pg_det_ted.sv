@@ -1,21 +1,22 @@
 module pg_det_ted
   import pg_pkg::*;
 #(
+    parameter int unsigned PROJECTIONS = PULSES,
     parameter int unsigned VALUE_W  = MF_W + 1,
     parameter int unsigned RESULT_W = VALUE_W + 1,
     parameter  int unsigned SUM_W    = RESULT_W + 2,
     localparam int unsigned STAGES   = 10
 ) (
-    input  logic                                  clk,
-    input  logic        [STAGES-1:0]              det_ted_stage_valid,
-    input  logic        [PULSES-1:0][VALUE_W-1:0] det_ted_early_late_i_s0,
-    input  logic        [PULSES-1:0][VALUE_W-1:0] det_ted_early_late_q_s0,
-    input  logic        [PULSES-1:0][ANGLE_W-1:0] det_ted_angle_s0,
-    input  logic signed [   Q_W-1:0]              det_ted_start_ref_i_s0,
-    input  logic signed [   Q_W-1:0]              det_ted_start_ref_q_s0,
-    input  logic        [PULSES-1:0]              det_ted_mask_s4,
-    input  logic signed [ SUM_W-1:0]              det_ted_in_phase_s6,
-    output logic signed [ ERR_W-1:0]              ted_det_error_s10
+    input  logic                                       clk,
+    input  logic        [     STAGES-1:0]              det_ted_stage_valid,
+    input  logic        [PROJECTIONS-1:0][VALUE_W-1:0] det_ted_early_late_i_s0,
+    input  logic        [PROJECTIONS-1:0][VALUE_W-1:0] det_ted_early_late_q_s0,
+    input  logic        [PROJECTIONS-1:0][ANGLE_W-1:0] det_ted_angle_s0,
+    input  logic signed [        Q_W-1:0]              det_ted_start_ref_i_s0,
+    input  logic signed [        Q_W-1:0]              det_ted_start_ref_q_s0,
+    input  logic        [PROJECTIONS-1:0]              det_ted_mask_s4,
+    input  logic signed [      SUM_W-1:0]              det_ted_in_phase_s6,
+    output logic signed [      ERR_W-1:0]              ted_det_error_s10
 );
 
   localparam int unsigned SPLIT_W = SUM_W / 2;
@@ -38,9 +39,9 @@ module pg_det_ted
   endfunction
 
   // quadrature projections of the early-late differences
-  logic signed [PULSES-1:0][RESULT_W-1:0] quadrature_proj_s4;
+  logic signed [PROJECTIONS-1:0][RESULT_W-1:0] quadrature_proj_s4;
 
-  for (genvar p = 0; p < PULSES; p++) begin : g_quadrature
+  for (genvar p = 0; p < PROJECTIONS; p++) begin : g_quadrature
     pg_det_project #(
         .VALUE_W (VALUE_W),
         .RESULT_W(RESULT_W)
@@ -78,6 +79,7 @@ module pg_det_ted
   logic signed [SUM_W-1:0] quadrature_s6;
 
   pg_det_masked_sum #(
+      .TERMS (PROJECTIONS),
       .TERM_W(RESULT_W),
       .SUM_W (SUM_W)
   ) u_quadrature_sum (

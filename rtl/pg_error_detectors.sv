@@ -1,30 +1,32 @@
 module pg_error_detectors
   import pg_pkg::*;
 #(
-    parameter bit COHERENT = 1'b1
+    parameter bit COHERENT = 1'b1,
+    parameter int unsigned PROJECTIONS = PULSES,
+    parameter int unsigned CHANNELS = NUM_CHANNELS,
+    parameter int unsigned QUEUE_DEPTH = 8
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  chan_cfg_t       [NUM_CHANNELS-1:0] regs_active_cfg,
-    input  profile_header_t [    PROFILES-1:0] regs_profile_headers,
-    input  logic                               mf_bmu_valid,
-    input  job_t                               mf_bmu_job,
-    input  mf_outputs_t                        mf_bmu_fresh,
-    input  mf_outputs_t                        mf_bmu_prev,
-    input  logic                               vit_det_valid,
-    input  job_t                               vit_det_job,
-    input  depth_one_t                         vit_det_branch,
-    output logic                               det_loop_valid,
-    output job_t                               det_loop_job,
-    output logic                               det_loop_errors_valid,
-    output errors_t                            det_loop_errors
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  chan_cfg_t       [CHANNELS-1:0] regs_active_cfg,
+    input  profile_header_t [PROFILES-1:0] regs_profile_headers,
+    input  logic                           mf_bmu_valid,
+    input  job_t                           mf_bmu_job,
+    input  mf_outputs_t                    mf_bmu_fresh,
+    input  mf_outputs_t                    mf_bmu_prev,
+    input  logic                           vit_det_valid,
+    input  job_t                           vit_det_job,
+    input  depth_one_t                     vit_det_branch,
+    output logic                           det_loop_valid,
+    output job_t                           det_loop_job,
+    output logic                           det_loop_errors_valid,
+    output errors_t                        det_loop_errors
 );
 
   // the depth-one branch comes 20 cycles (25 noncoherent) after the filter
-  // outputs at one job a slot, and the pointers wrap at a power of two
+  // outputs at one job a slot, so up to 5 (7) jobs wait in the 8 entries
   localparam int unsigned BRANCH_LATENCY = COHERENT ? 20 : 25;
   localparam int unsigned QUEUE_FILL_MAX = (BRANCH_LATENCY + SLOT_CYCLES - 1) / SLOT_CYCLES;
-  localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(QUEUE_FILL_MAX);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
   localparam int unsigned DL_W = MF_W + 1;
   localparam int unsigned DL_PROJ_W = DL_W + 1;
@@ -54,8 +56,8 @@ module pg_error_detectors
   // queued work of one job, reduced to what the detectors read
   typedef struct packed {
     job_t job;
-    det_diff_t [PULSES-1:0] early_late;
-    mf_value_t [PULSES-1:0] ontime;
+    det_diff_t [PROJECTIONS-1:0] early_late;
+    mf_value_t [PROJECTIONS-1:0] ontime;
     mf_value_t fdd_x0;
     det_diff_t fdd_d0;
     mf_value_t fdd_x1;
@@ -66,6 +68,18 @@ module pg_error_detectors
     job_t job;
     logic errors_valid;
   } det_tag_t;
+
+  // A reduced build projects the first PROJECTIONS pulses and reads the low
+  // pulse and channel bits, so a higher number selects a lower one. A queue
+  // shallower than QUEUE_FILL_MAX overflows, so such a build is for layout only.
+  localparam bit SIZES_VALID = (PROJECTIONS >= 2) && (PROJECTIONS <= PULSES) &&
+      ((PROJECTIONS & (PROJECTIONS - 1)) == 0) && (CHANNELS <= NUM_CHANNELS) &&
+      ((CHANNELS & (CHANNELS - 1)) == 0) && (QUEUE_DEPTH >= 2) &&
+      ((QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0);
+
+  if (!SIZES_VALID) begin : g_size_error
+    $error("pg_error_detectors size out of range");
+  end
 
   function automatic logic signed [ERR_W-1:0] saturate_error(
       input logic signed [MON_SUM_W-1:0] value);
@@ -95,10 +109,12 @@ module pg_error_detectors
   // the push is a cycle late so that the differences start from flops. The
   // depth-one branch of a job comes several cycles after its filter outputs,
   // so the pop never overtakes the push.
+  channel_t push_channel;
   chan_cfg_t push_cfg;
   logic [PULSE_W-1:0] push_fdd_pulse;
 
-  assign push_cfg       = regs_active_cfg[mf_bmu_job.channel];
+  assign push_channel   = mf_bmu_job.channel & channel_t'(CHANNELS - 1);
+  assign push_cfg       = regs_active_cfg[push_channel];
   assign push_fdd_pulse = push_cfg.fdd_pulse;
 
   logic push_valid_s1;
@@ -133,7 +149,7 @@ module pg_error_detectors
 
   always_comb begin
     push_entry.job = push_job_s1;
-    for (int p = 0; p < PULSES; p++) begin
+    for (int p = 0; p < PROJECTIONS; p++) begin
       push_entry.early_late[p].i = DL_W'(push_prev_s1.late[p].i) - DL_W'(push_prev_s1.early[p].i);
       push_entry.early_late[p].q = DL_W'(push_prev_s1.late[p].q) - DL_W'(push_prev_s1.early[p].q);
       push_entry.ontime[p]       = push_prev_s1.ontime[p];
@@ -166,6 +182,7 @@ module pg_error_detectors
   );
 
   // pop and per-job selections
+  channel_t pop_channel;
   chan_cfg_t pop_cfg;
   logic [PULSE_W-1:0] pop_monitor_pulse;
   logic [ANGLE_W-1:0] pop_monitor_angle;
@@ -173,8 +190,9 @@ module pg_error_detectors
   logic pop_first_error;
   logic [COHERENCE_WEIGHT_W-1:0] pop_coherence_weight;
 
-  assign pop_cfg              = regs_active_cfg[vit_det_job.channel];
-  assign pop_monitor_pulse    = pop_cfg.monitor_pulse;
+  assign pop_channel          = vit_det_job.channel & channel_t'(CHANNELS - 1);
+  assign pop_cfg              = regs_active_cfg[pop_channel];
+  assign pop_monitor_pulse    = pop_cfg.monitor_pulse & PULSE_W'(PROJECTIONS - 1);
   assign pop_monitor_angle    = vit_det_branch.angle[pop_monitor_pulse];
   assign pop_errors_valid     = (vit_det_job.age >= JOB_AGE_W'(FIRST_ERROR_JOB));
   assign pop_first_error      = (vit_det_job.age == JOB_AGE_W'(FIRST_ERROR_JOB));
@@ -196,16 +214,16 @@ module pg_error_detectors
 
   // job tags and configuration along the pipeline
   det_tag_t [STAGES:1] tag_s;
-  logic [PROJECT_STAGES:1][PULSES-1:0] ted_mask_s;
-  logic [PROJECT_STAGES:1][PULSES-1:0] ped_mask_s;
+  logic [PROJECT_STAGES:1][PROJECTIONS-1:0] ted_mask_s;
+  logic [PROJECT_STAGES:1][PROJECTIONS-1:0] ped_mask_s;
   logic [PROJECT_STAGES:1][PULSE_W-1:0] monitor_pulse_s;
 
   always_ff @(posedge clk) begin
     if (vit_det_valid) begin
       tag_s[1].job          <= vit_det_job;
       tag_s[1].errors_valid <= pop_errors_valid;
-      ted_mask_s[1]         <= pop_cfg.ted_mask;
-      ped_mask_s[1]         <= pop_cfg.ped_mask;
+      ted_mask_s[1]         <= pop_cfg.ted_mask[PROJECTIONS-1:0];
+      ped_mask_s[1]         <= pop_cfg.ped_mask[PROJECTIONS-1:0];
       monitor_pulse_s[1]    <= pop_monitor_pulse;
     end
     for (int stage = 2; stage <= STAGES; stage++) begin
@@ -223,12 +241,12 @@ module pg_error_detectors
   end
 
   // projections, results in stage 4
-  logic signed [PULSES-1:0][DL_PROJ_W-1:0] ted_proj_s4;
-  logic signed [PULSES-1:0][ON_PROJ_W-1:0] ped_proj_s4;
+  logic signed [PROJECTIONS-1:0][DL_PROJ_W-1:0] ted_proj_s4;
+  logic signed [PROJECTIONS-1:0][ON_PROJ_W-1:0] ped_proj_s4;
   logic signed [DL_PROJ_W-1:0] monitor_dyq_s4;
   logic signed [ON_PROJ_W-1:0] monitor_yi_s4;
 
-  for (genvar p = 0; p < PULSES; p++) begin : g_pulse
+  for (genvar p = 0; p < PROJECTIONS; p++) begin : g_pulse
     pg_det_project #(
         .VALUE_W (DL_W),
         .RESULT_W(DL_PROJ_W)
@@ -310,15 +328,15 @@ module pg_error_detectors
   // monitor phase reference per channel
   // job 6 is the first reader, so it takes the zero of a new context
   // instead of the stored value
-  logic [NUM_CHANNELS-1:0][MON_Q_W-1:0] monitor_ref_i;
-  logic [NUM_CHANNELS-1:0][MON_Q_W-1:0] monitor_ref_q;
+  logic [CHANNELS-1:0][MON_Q_W-1:0] monitor_ref_i;
+  logic [CHANNELS-1:0][MON_Q_W-1:0] monitor_ref_q;
   logic signed [MON_Q_W-1:0] ref_i_s[1:REF_STAGES];
   logic signed [MON_Q_W-1:0] ref_q_s[1:REF_STAGES];
 
   always_ff @(posedge clk) begin
     if (vit_det_valid) begin
-      ref_i_s[1] <= pop_first_error ? '0 : monitor_ref_i[vit_det_job.channel];
-      ref_q_s[1] <= pop_first_error ? '0 : monitor_ref_q[vit_det_job.channel];
+      ref_i_s[1] <= pop_first_error ? '0 : monitor_ref_i[pop_channel];
+      ref_q_s[1] <= pop_first_error ? '0 : monitor_ref_q[pop_channel];
     end
     for (int stage = 2; stage <= REF_STAGES; stage++) begin
       if (stage_valid[stage-1]) begin
@@ -333,6 +351,7 @@ module pg_error_detectors
   logic signed [TREE_W-1:0] ped_sum_s6;
 
   pg_det_masked_sum #(
+      .TERMS (PROJECTIONS),
       .TERM_W(DL_PROJ_W),
       .SUM_W (TREE_W)
   ) u_ted_sum (
@@ -345,6 +364,7 @@ module pg_error_detectors
   );
 
   pg_det_masked_sum #(
+      .TERMS (PROJECTIONS),
       .TERM_W(ON_PROJ_W),
       .SUM_W (TREE_W)
   ) u_ped_sum (
@@ -427,10 +447,14 @@ module pg_error_detectors
   end
 
   // reference write-back
+  channel_t write_channel_s8;
+
+  assign write_channel_s8 = tag_s[8].job.channel & channel_t'(CHANNELS - 1);
+
   always_ff @(posedge clk) begin
     if (stage_valid[8] && tag_s[8].errors_valid) begin
-      monitor_ref_i[tag_s[8].job.channel] <= ref_next_i_s8;
-      monitor_ref_q[tag_s[8].job.channel] <= ref_next_q_s8;
+      monitor_ref_i[write_channel_s8] <= ref_next_i_s8;
+      monitor_ref_q[write_channel_s8] <= ref_next_q_s8;
     end
   end
 
@@ -463,26 +487,27 @@ module pg_error_detectors
       end
     end
   end else begin : g_noncoherent_ted
-    logic [PULSES-1:0][DL_W-1:0] early_late_i;
-    logic [PULSES-1:0][DL_W-1:0] early_late_q;
+    logic [PROJECTIONS-1:0][DL_W-1:0] early_late_i;
+    logic [PROJECTIONS-1:0][DL_W-1:0] early_late_q;
 
     always_comb begin
-      for (int p = 0; p < PULSES; p++) begin
+      for (int p = 0; p < PROJECTIONS; p++) begin
         early_late_i[p] = head_entry.early_late[p].i;
         early_late_q[p] = head_entry.early_late[p].q;
       end
     end
 
     pg_det_ted #(
-        .VALUE_W (DL_W),
-        .RESULT_W(DL_PROJ_W),
-        .SUM_W   (TREE_W)
+        .PROJECTIONS(PROJECTIONS),
+        .VALUE_W    (DL_W),
+        .RESULT_W   (DL_PROJ_W),
+        .SUM_W      (TREE_W)
     ) u_ted (
         .clk                    (clk),
         .det_ted_stage_valid    (stage_valid[9:0]),
         .det_ted_early_late_i_s0(early_late_i),
         .det_ted_early_late_q_s0(early_late_q),
-        .det_ted_angle_s0       (vit_det_branch.angle),
+        .det_ted_angle_s0       (vit_det_branch.angle[PROJECTIONS-1:0]),
         .det_ted_start_ref_i_s0 (vit_det_branch.start_ref_i),
         .det_ted_start_ref_q_s0 (vit_det_branch.start_ref_q),
         .det_ted_mask_s4        (ted_mask_s[4]),
@@ -497,14 +522,15 @@ module pg_error_detectors
   logic signed [ERR_W-1:0] vq_s11;
 
   pg_det_lock_stats #(
-      .COHERENT(COHERENT),
-      .Y_W     (ON_PROJ_W),
-      .SUM_W   (TREE_W)
+      .COHERENT   (COHERENT),
+      .PROJECTIONS(PROJECTIONS),
+      .Y_W        (ON_PROJ_W),
+      .SUM_W      (TREE_W)
   ) u_lock_stats (
       .clk                    (clk),
       .det_stats_stage_valid  (stage_valid[10:0]),
       .det_stats_ontime_s0    (head_entry.ontime),
-      .det_stats_angle_s0     (vit_det_branch.angle),
+      .det_stats_angle_s0     (vit_det_branch.angle[PROJECTIONS-1:0]),
       .det_stats_weight_s0    (pop_coherence_weight),
       .det_stats_mask_s4      (ped_mask_s[4]),
       .det_stats_ref_i_s5     (ref_i_s[5]),
