@@ -1,35 +1,47 @@
 module pg_ingress_write_queue
   import pg_pkg::*;
 #(
+    parameter int unsigned CHANNELS = NUM_CHANNELS,
+    parameter int unsigned QUEUE_WORDS = WRITE_QUEUE_WORDS,
     localparam int unsigned WORD_ADDR_W = $clog2(FIFO_WORDS),
     localparam int unsigned WORD_W = WORD_SAMPLES * $bits(sample_t),
-    localparam int unsigned COUNT_W = $clog2(WRITE_QUEUE_WORDS + 1)
+    localparam int unsigned COUNT_W = $clog2(QUEUE_WORDS + 1)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        staging_queue_push,
-    input  channel_t                    staging_queue_channel,
-    input  logic     [ WORD_ADDR_W-1:0] staging_queue_word,
-    input  logic     [      WORD_W-1:0] staging_queue_data,
-    input  logic     [NUM_CHANNELS-1:0] regs_ingress_flush,
-    input  logic                        queue_pop,
-    output logic                        queue_head_valid,
-    output logic                        queue_head_live,
-    output channel_t                    queue_head_channel,
-    output logic     [ WORD_ADDR_W-1:0] queue_head_word,
-    output logic     [      WORD_W-1:0] queue_head_data
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       staging_queue_push,
+    input  channel_t                   staging_queue_channel,
+    input  logic     [WORD_ADDR_W-1:0] staging_queue_word,
+    input  logic     [     WORD_W-1:0] staging_queue_data,
+    input  logic     [   CHANNELS-1:0] regs_ingress_flush,
+    input  logic                       queue_pop,
+    output logic                       queue_head_valid,
+    output logic                       queue_head_live,
+    output channel_t                   queue_head_channel,
+    output logic     [WORD_ADDR_W-1:0] queue_head_word,
+    output logic     [     WORD_W-1:0] queue_head_data
 );
 
-  localparam int unsigned POINTER_W = $clog2(WRITE_QUEUE_WORDS);
+  localparam int unsigned POINTER_W = $clog2(QUEUE_WORDS);
+  localparam int unsigned CHANNEL_INDEX_W = $clog2(CHANNELS);
+
+  // the pointers wrap, so the queue holds a power of two of words
+  localparam bit SIZES_VALID = (CHANNELS >= 2) && (CHANNELS <= NUM_CHANNELS) &&
+      ((CHANNELS & (CHANNELS - 1)) == 0) && (QUEUE_WORDS >= 2) &&
+      ((QUEUE_WORDS & (QUEUE_WORDS - 1)) == 0);
+
+  if (!SIZES_VALID) begin : g_size_error
+    $error("pg_ingress_write_queue size out of range");
+  end
 
   typedef struct packed {
     channel_t channel;
     logic [WORD_ADDR_W-1:0] word;
   } entry_tag_t;
 
-  entry_tag_t [WRITE_QUEUE_WORDS-1:0] entry_tag;
-  logic [WRITE_QUEUE_WORDS-1:0][WORD_W-1:0] entry_data;
-  logic [WRITE_QUEUE_WORDS-1:0] entry_live;
+  entry_tag_t [QUEUE_WORDS-1:0] entry_tag;
+  logic [QUEUE_WORDS-1:0][WORD_W-1:0] entry_data;
+  logic [QUEUE_WORDS-1:0] entry_live;
   logic [POINTER_W-1:0] write_pointer;
   logic [POINTER_W-1:0] read_pointer;
   logic [COUNT_W-1:0] queue_count;
@@ -56,10 +68,10 @@ module pg_ingress_write_queue
     if (!rst_n) begin
       entry_live <= '0;
     end else begin
-      for (int entry = 0; entry < WRITE_QUEUE_WORDS; entry++) begin
+      for (int entry = 0; entry < QUEUE_WORDS; entry++) begin
         if (staging_queue_push && (write_pointer == POINTER_W'(entry))) begin
           entry_live[entry] <= 1'b1;
-        end else if (regs_ingress_flush[entry_tag[entry].channel]) begin
+        end else if (regs_ingress_flush[entry_tag[entry].channel[CHANNEL_INDEX_W-1:0]]) begin
           entry_live[entry] <= 1'b0;
         end
       end

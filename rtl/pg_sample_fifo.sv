@@ -1,6 +1,7 @@
 module pg_sample_fifo
   import pg_pkg::*;
 #(
+    parameter int unsigned CHANNELS = NUM_CHANNELS,
     localparam int unsigned HEAD_W = $clog2(FIFO_SAMPLES),
     localparam int unsigned WORD_ADDR_W = $clog2(FIFO_WORDS),
     localparam int unsigned WORD_W = WORD_SAMPLES * $bits(sample_t)
@@ -24,15 +25,24 @@ module pg_sample_fifo
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned ROWS = NUM_CHANNELS * FIFO_WORDS / BANKS;
+  localparam int unsigned ROWS = CHANNELS * FIFO_WORDS / BANKS;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned OFFSET_W = $clog2(WORD_SAMPLES);
   localparam int unsigned WINDOW_WORDS = 3;
+  localparam int unsigned CHANNEL_INDEX_W = $clog2(CHANNELS);
+
+  localparam bit SIZES_VALID = (CHANNELS >= 2) && (CHANNELS <= NUM_CHANNELS) &&
+      ((CHANNELS & (CHANNELS - 1)) == 0);
+
+  if (!SIZES_VALID) begin : g_size_error
+    $error("pg_sample_fifo size out of range");
+  end
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [WORD_W-1:0] word_t;
 
-  // request decode
+  // request decode, with the row taken from the low channel bits
+  logic [CHANNEL_INDEX_W-1:0] request_channel;
   logic [WORD_ADDR_W-1:0] request_word;
   logic [WORD_ADDR_W-2:0] request_pair;
   logic [WORD_ADDR_W-2:0] request_pair_next;
@@ -41,6 +51,7 @@ module pg_sample_fifo
   logic [OFFSET_W-1:0] request_offset;
   logic [WINDOW_WORDS-1:0] request_word_valid;
 
+  assign request_channel = ingress_fifo_read_channel[CHANNEL_INDEX_W-1:0];
   assign request_word = ingress_fifo_read_head[HEAD_W-1:OFFSET_W];
   assign request_offset = ingress_fifo_read_head[OFFSET_W-1:0];
   assign request_pair = request_word[WORD_ADDR_W-1:1];
@@ -77,9 +88,9 @@ module pg_sample_fifo
 
   always_ff @(posedge clk) begin
     if (ingress_fifo_read_valid) begin
-      read_first_row_s1[request_bank] <= {ingress_fifo_read_channel, request_pair};
-      read_first_row_s1[!request_bank] <= {ingress_fifo_read_channel, request_pair_next};
-      read_second_row_s1 <= {ingress_fifo_read_channel, request_pair_after};
+      read_first_row_s1[request_bank] <= {request_channel, request_pair};
+      read_first_row_s1[!request_bank] <= {request_channel, request_pair_next};
+      read_second_row_s1 <= {request_channel, request_pair_after};
       read_bank_s1 <= request_bank;
       read_offset_s1 <= request_offset;
     end
@@ -122,7 +133,9 @@ module pg_sample_fifo
   row_t write_row;
   logic write_bank;
 
-  assign write_row  = {queue_fifo_write_channel, queue_fifo_write_word[WORD_ADDR_W-1:1]};
+  assign write_row = {
+    queue_fifo_write_channel[CHANNEL_INDEX_W-1:0], queue_fifo_write_word[WORD_ADDR_W-1:1]
+  };
   assign write_bank = queue_fifo_write_word[0];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
