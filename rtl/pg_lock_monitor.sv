@@ -1,13 +1,14 @@
 module pg_lock_monitor
   import pg_pkg::*;
 #(
-    parameter bit COHERENT = 1'b1
+    parameter bit COHERENT = 1'b1,
+    parameter int unsigned CHANNELS = NUM_CHANNELS
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
-    input  chan_cfg_t     [   NUM_CHANNELS-1:0]      regs_active_cfg,
-    input  logic          [   NUM_CHANNELS-1:0]      regs_commit_applied,
-    input  logic          [   NUM_CHANNELS-1:0]      loop_monitor_context_start,
+    input  chan_cfg_t     [       CHANNELS-1:0]      regs_active_cfg,
+    input  logic          [       CHANNELS-1:0]      regs_commit_applied,
+    input  logic          [       CHANNELS-1:0]      loop_monitor_context_start,
     input  logic                                     det_loop_valid,
     input  job_t                                     det_loop_job,
     input  logic                                     det_loop_errors_valid,
@@ -17,11 +18,11 @@ module pg_lock_monitor
     output logic                                     monitor_loop_probe_running_s1,
     output probe_select_e                            monitor_loop_probe_select_s1,
     output logic                                     monitor_loop_reseed_s6,
-    output logic          [   NUM_CHANNELS-1:0]      monitor_regs_lock,
-    output logic          [   NUM_CHANNELS-1:0]      monitor_regs_loss,
-    output logic          [   NUM_CHANNELS-1:0]      monitor_regs_false_lock,
-    output logic          [   NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
-    output logic          [   NUM_CHANNELS-1:0]      monitor_regs_probe_running,
+    output logic          [       CHANNELS-1:0]      monitor_regs_lock,
+    output logic          [       CHANNELS-1:0]      monitor_regs_loss,
+    output logic          [       CHANNELS-1:0]      monitor_regs_false_lock,
+    output logic          [       CHANNELS-1:0][1:0] monitor_regs_lock_state,
+    output logic          [       CHANNELS-1:0]      monitor_regs_probe_running,
     output probe_result_t                            monitor_regs_probe
 );
 
@@ -41,27 +42,40 @@ module pg_lock_monitor
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_JOBS = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS);
   localparam logic signed [LOCK_SUM_W-1:0] SUM_MAX = {1'b0, {(LOCK_SUM_W - 1) {1'b1}}};
   localparam logic signed [LOCK_SUM_W-1:0] SUM_MIN = {1'b1, {(LOCK_SUM_W - 1) {1'b0}}};
+  localparam int unsigned CHANNEL_INDEX_W = $clog2(CHANNELS);
 
   typedef logic signed [LOCK_SUM_W-1:0] window_sum_t;
+  typedef logic [CHANNEL_INDEX_W-1:0] channel_index_t;
+
+  // A reduced build keeps the low channel bits only, so a higher channel
+  // shares the state of a lower one.
+  localparam bit SIZES_VALID = (CHANNELS >= 2) && (CHANNELS <= NUM_CHANNELS)
+      && ((CHANNELS & (CHANNELS - 1)) == 0);
+
+  if (!SIZES_VALID) begin : g_size_error
+    $error(
+        "pg_lock_monitor: CHANNELS %0d is not a power of two from 2 to %0d", CHANNELS, NUM_CHANNELS
+    );
+  end
 
   // per-channel state
-  lock_state_e [NUM_CHANNELS-1:0] lock_state;
-  logic [NUM_CHANNELS-1:0][HOLDOFF_W-1:0] holdoff;
-  logic [NUM_CHANNELS-1:0][WINDOW_W-1:0] window_count;
-  window_sum_t [NUM_CHANNELS-1:0][SUMS-1:0] window_sum;
-  logic [NUM_CHANNELS-1:0][SCHEDULE_STEP_W-1:0] freq_step;
-  logic [NUM_CHANNELS-1:0][STEP_COUNT_W-1:0] step_count;
-  logic [NUM_CHANNELS-1:0][RESEED_WINDOWS_W-1:0] false_run;
-  logic [NUM_CHANNELS-1:0][REFINE_WINDOWS_W-1:0] refine_run;
-  logic [NUM_CHANNELS-1:0] probe_running;
-  probe_select_e [NUM_CHANNELS-1:0] probe_select;
-  logic [NUM_CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_length;
-  logic [NUM_CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_count;
-  logic [NUM_CHANNELS-1:0][PROBE_SUM_W-1:0] probe_sum;
+  lock_state_e [CHANNELS-1:0] lock_state;
+  logic [CHANNELS-1:0][HOLDOFF_W-1:0] holdoff;
+  logic [CHANNELS-1:0][WINDOW_W-1:0] window_count;
+  window_sum_t [CHANNELS-1:0][SUMS-1:0] window_sum;
+  logic [CHANNELS-1:0][SCHEDULE_STEP_W-1:0] freq_step;
+  logic [CHANNELS-1:0][STEP_COUNT_W-1:0] step_count;
+  logic [CHANNELS-1:0][RESEED_WINDOWS_W-1:0] false_run;
+  logic [CHANNELS-1:0][REFINE_WINDOWS_W-1:0] refine_run;
+  logic [CHANNELS-1:0] probe_running;
+  probe_select_e [CHANNELS-1:0] probe_select;
+  logic [CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_length;
+  logic [CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_count;
+  logic [CHANNELS-1:0][PROBE_SUM_W-1:0] probe_sum;
 
   // commits act one cycle after the pulse, so the new active configuration
   // is visible whichever edge the register file updates it on
-  logic [NUM_CHANNELS-1:0] commit_applied_r1;
+  logic [CHANNELS-1:0] commit_applied_r1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,10 +113,12 @@ module pg_lock_monitor
 
   // state read, with the initial values for job 0 of a context
   logic entry_context_start;
+  channel_index_t entry_channel;
 
   assign entry_context_start = (det_loop_job.age == '0);
+  assign entry_channel = det_loop_job.channel[CHANNEL_INDEX_W-1:0];
 
-  channel_t channel_s1;
+  channel_index_t channel_s1;
   lock_state_e lock_state_s1;
   logic [HOLDOFF_W-1:0] holdoff_s1;
   logic [WINDOW_W-1:0] window_count_s1;
@@ -121,14 +137,14 @@ module pg_lock_monitor
 
   always_ff @(posedge clk) begin
     if (det_loop_valid) begin
-      channel_s1       <= det_loop_job.channel;
+      channel_s1       <= entry_channel;
       errors_valid_s1  <= det_loop_errors_valid;
       errors_s1        <= det_loop_errors;
-      probe_running_s1 <= probe_running[det_loop_job.channel];
-      probe_select_s1  <= probe_select[det_loop_job.channel];
-      probe_length_s1  <= probe_length[det_loop_job.channel];
-      probe_count_s1   <= probe_count[det_loop_job.channel];
-      probe_sum_s1     <= probe_sum[det_loop_job.channel];
+      probe_running_s1 <= probe_running[entry_channel];
+      probe_select_s1  <= probe_select[entry_channel];
+      probe_length_s1  <= probe_length[entry_channel];
+      probe_count_s1   <= probe_count[entry_channel];
+      probe_sum_s1     <= probe_sum[entry_channel];
       if (entry_context_start) begin
         lock_state_s1   <= LOCK_FREQ_ACQ;
         holdoff_s1      <= HOLDOFF_JOBS;
@@ -138,13 +154,13 @@ module pg_lock_monitor
         step_count_s1   <= '0;
         false_run_s1    <= '0;
       end else begin
-        lock_state_s1   <= lock_state[det_loop_job.channel];
-        holdoff_s1      <= holdoff[det_loop_job.channel];
-        window_count_s1 <= window_count[det_loop_job.channel];
-        window_sum_s1   <= window_sum[det_loop_job.channel];
-        freq_step_s1    <= freq_step[det_loop_job.channel];
-        step_count_s1   <= step_count[det_loop_job.channel];
-        false_run_s1    <= false_run[det_loop_job.channel];
+        lock_state_s1   <= lock_state[entry_channel];
+        holdoff_s1      <= holdoff[entry_channel];
+        window_count_s1 <= window_count[entry_channel];
+        window_sum_s1   <= window_sum[entry_channel];
+        freq_step_s1    <= freq_step[entry_channel];
+        step_count_s1   <= step_count[entry_channel];
+        false_run_s1    <= false_run[entry_channel];
       end
     end
   end
@@ -153,7 +169,7 @@ module pg_lock_monitor
     if (!rst_n) begin
       refine_run_s1 <= '0;
     end else if (det_loop_valid) begin
-      refine_run_s1 <= entry_context_start ? '0 : refine_run[det_loop_job.channel];
+      refine_run_s1 <= entry_context_start ? '0 : refine_run[entry_channel];
     end
   end
 
@@ -193,7 +209,7 @@ module pg_lock_monitor
   end
 
   // low halves of the window sums and the probe sum
-  channel_t channel_s2;
+  channel_index_t channel_s2;
   lock_state_e lock_state_s2;
   logic accumulate_s2;
   logic [HOLDOFF_W-1:0] holdoff_s2;
@@ -283,7 +299,7 @@ module pg_lock_monitor
     end
   end
 
-  channel_t channel_s3;
+  channel_index_t channel_s3;
   lock_state_e lock_state_s3;
   logic accumulate_s3;
   logic [HOLDOFF_W-1:0] holdoff_s3;
@@ -360,7 +376,7 @@ module pg_lock_monitor
   chan_cfg_t magnitude_cfg;
   assign magnitude_cfg = regs_active_cfg[channel_s3];
 
-  channel_t channel_s4;
+  channel_index_t channel_s4;
   lock_state_e lock_state_s4;
   logic judge_s4;
   logic [HOLDOFF_W-1:0] holdoff_s4;
@@ -462,7 +478,7 @@ module pg_lock_monitor
   end
 
   // threshold compares
-  channel_t channel_s5;
+  channel_index_t channel_s5;
   lock_state_e lock_state_s5;
   logic judge_s5;
   logic [HOLDOFF_W-1:0] holdoff_s5;
@@ -674,7 +690,7 @@ module pg_lock_monitor
     end
   end
 
-  channel_t channel_s6;
+  channel_index_t channel_s6;
   lock_state_e lock_state_s6;
   logic [HOLDOFF_W-1:0] holdoff_s6;
   logic [WINDOW_W-1:0] window_count_s6;
@@ -731,11 +747,11 @@ module pg_lock_monitor
   // flight, so they never meet a job write-back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_state    <= {NUM_CHANNELS{LOCK_FREQ_ACQ}};
+      lock_state    <= {CHANNELS{LOCK_FREQ_ACQ}};
       holdoff       <= '0;
       window_count  <= '0;
       probe_running <= '0;
-      probe_select  <= {NUM_CHANNELS{PROBE_TED}};
+      probe_select  <= {CHANNELS{PROBE_TED}};
       probe_length  <= '0;
       probe_count   <= '0;
       freq_step     <= '0;
@@ -743,7 +759,7 @@ module pg_lock_monitor
       false_run     <= '0;
       refine_run    <= '0;
     end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
         // a commit keeps the step count and holds the step within the new
         // schedule
         if (loop_monitor_context_start[c]) begin
@@ -753,7 +769,7 @@ module pg_lock_monitor
           if (freq_step[c] > regs_active_cfg[c].freq_steps) begin
             freq_step[c] <= regs_active_cfg[c].freq_steps;
           end
-        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+        end else if (valid_s6 && (channel_s6 == channel_index_t'(c))) begin
           freq_step[c]  <= freq_step_s6;
           step_count[c] <= step_count_s6;
         end
@@ -761,7 +777,7 @@ module pg_lock_monitor
         if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
           false_run[c]  <= '0;
           refine_run[c] <= '0;
-        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+        end else if (valid_s6 && (channel_s6 == channel_index_t'(c))) begin
           false_run[c]  <= false_run_s6;
           refine_run[c] <= refine_run_s6;
         end
@@ -769,14 +785,14 @@ module pg_lock_monitor
         if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
           holdoff[c]      <= HOLDOFF_JOBS;
           window_count[c] <= '0;
-        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+        end else if (valid_s6 && (channel_s6 == channel_index_t'(c))) begin
           holdoff[c]      <= holdoff_s6;
           window_count[c] <= window_count_s6;
         end
 
         if (loop_monitor_context_start[c]) begin
           lock_state[c] <= LOCK_FREQ_ACQ;
-        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+        end else if (valid_s6 && (channel_s6 == channel_index_t'(c))) begin
           lock_state[c] <= lock_state_s6;
         end
 
@@ -791,7 +807,7 @@ module pg_lock_monitor
         end else if (loop_monitor_context_start[c]) begin
           probe_running[c] <= 1'b0;
           probe_count[c]   <= '0;
-        end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+        end else if (valid_s6 && (channel_s6 == channel_index_t'(c))) begin
           probe_running[c] <= probe_running_s6;
           probe_count[c]   <= probe_count_s6;
         end
@@ -800,17 +816,17 @@ module pg_lock_monitor
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int c = 0; c < CHANNELS; c++) begin
       if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
         window_sum[c] <= '0;
-      end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+      end else if (valid_s6 && (channel_s6 == channel_index_t'(c))) begin
         window_sum[c] <= window_sum_s6;
       end
 
       if (loop_monitor_context_start[c]
           || (commit_applied_r1[c] && regs_active_cfg[c].probe_enable)) begin
         probe_sum[c] <= '0;
-      end else if (valid_s6 && (channel_s6 == channel_t'(c))) begin
+      end else if (valid_s6 && (channel_s6 == channel_index_t'(c))) begin
         probe_sum[c] <= probe_sum_s6;
       end
     end
@@ -828,10 +844,10 @@ module pg_lock_monitor
       monitor_regs_false_lock <= '0;
       probe_done_out          <= 1'b0;
     end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        monitor_regs_lock[c]       <= valid_s6 && lock_event_s6 && (channel_s6 == channel_t'(c));
-        monitor_regs_loss[c]       <= valid_s6 && loss_event_s6 && (channel_s6 == channel_t'(c));
-        monitor_regs_false_lock[c] <= valid_s6 && reseed_s6 && (channel_s6 == channel_t'(c));
+      for (int c = 0; c < CHANNELS; c++) begin
+        monitor_regs_lock[c] <= valid_s6 && lock_event_s6 && (channel_s6 == channel_index_t'(c));
+        monitor_regs_loss[c] <= valid_s6 && loss_event_s6 && (channel_s6 == channel_index_t'(c));
+        monitor_regs_false_lock[c] <= valid_s6 && reseed_s6 && (channel_s6 == channel_index_t'(c));
       end
       probe_done_out <= valid_s6 && probe_done_s6;
     end
@@ -839,7 +855,7 @@ module pg_lock_monitor
 
   always_ff @(posedge clk) begin
     if (valid_s6 && probe_done_s6) begin
-      probe_channel_out <= channel_s6;
+      probe_channel_out <= channel_t'(channel_s6);
       probe_sum_out     <= probe_sum_s6;
     end
   end
@@ -848,7 +864,7 @@ module pg_lock_monitor
   assign monitor_regs_probe.channel = probe_channel_out;
   assign monitor_regs_probe.sum     = probe_sum_out;
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_status
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_status
     assign monitor_regs_lock_state[c] = lock_state[c];
   end
 

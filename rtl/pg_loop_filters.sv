@@ -1,29 +1,30 @@
 module pg_loop_filters
   import pg_pkg::*;
 #(
-    parameter bit COHERENT = 1'b1
+    parameter bit COHERENT = 1'b1,
+    parameter int unsigned CHANNELS = NUM_CHANNELS
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  chan_cfg_t     [NUM_CHANNELS-1:0]      regs_active_cfg,
-    input  logic          [NUM_CHANNELS-1:0]      regs_commit_applied,
-    input  logic          [NUM_CHANNELS-1:0]      regs_context_start,
-    input  logic                                  det_loop_valid,
-    input  job_t                                  det_loop_job,
-    input  logic                                  det_loop_errors_valid,
-    input  errors_t                               det_loop_errors,
-    input  logic                                  front_loop_read_valid,
-    input  channel_t                              front_loop_read_channel,
-    input  logic          [             1:0]      front_loop_read_slot,
-    output loop_apply_t                           loop_front_apply,
-    output logic                                  loop_sched_done_valid,
-    output channel_t                              loop_sched_done_channel,
-    output logic          [NUM_CHANNELS-1:0]      monitor_regs_lock,
-    output logic          [NUM_CHANNELS-1:0]      monitor_regs_loss,
-    output logic          [NUM_CHANNELS-1:0]      monitor_regs_false_lock,
-    output logic          [NUM_CHANNELS-1:0][1:0] monitor_regs_lock_state,
-    output logic          [NUM_CHANNELS-1:0]      monitor_regs_probe_running,
-    output probe_result_t                         monitor_regs_probe
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  chan_cfg_t     [CHANNELS-1:0]      regs_active_cfg,
+    input  logic          [CHANNELS-1:0]      regs_commit_applied,
+    input  logic          [CHANNELS-1:0]      regs_context_start,
+    input  logic                              det_loop_valid,
+    input  job_t                              det_loop_job,
+    input  logic                              det_loop_errors_valid,
+    input  errors_t                           det_loop_errors,
+    input  logic                              front_loop_read_valid,
+    input  channel_t                          front_loop_read_channel,
+    input  logic          [         1:0]      front_loop_read_slot,
+    output loop_apply_t                       loop_front_apply,
+    output logic                              loop_sched_done_valid,
+    output channel_t                          loop_sched_done_channel,
+    output logic          [CHANNELS-1:0]      monitor_regs_lock,
+    output logic          [CHANNELS-1:0]      monitor_regs_loss,
+    output logic          [CHANNELS-1:0]      monitor_regs_false_lock,
+    output logic          [CHANNELS-1:0][1:0] monitor_regs_lock_state,
+    output logic          [CHANNELS-1:0]      monitor_regs_probe_running,
+    output probe_result_t                     monitor_regs_probe
 );
 
   localparam int unsigned RING_ENTRIES = LOOP_DELAY_JOBS + 1;
@@ -36,6 +37,9 @@ module pg_loop_filters
   localparam logic signed [GAIN_W-1:0] CLAMP_MIN = -TIMING_CLAMP;
   localparam logic signed [GAIN_W:0] INTEGRATOR_MAX = (GAIN_W + 1)'((64'sd1 <<< (GAIN_W - 1)) - 1);
   localparam logic signed [GAIN_W:0] INTEGRATOR_MIN = -(GAIN_W + 1)'(64'sd1 <<< (GAIN_W - 1));
+  localparam int unsigned CHANNEL_INDEX_W = $clog2(CHANNELS);
+
+  typedef logic [CHANNEL_INDEX_W-1:0] channel_index_t;
 
   // loop controls of one job
   typedef struct packed {
@@ -47,7 +51,7 @@ module pg_loop_filters
   } loop_control_t;
 
   // context start, by a commit that starts one or by a soft reset
-  logic [NUM_CHANNELS-1:0] context_start;
+  logic [CHANNELS-1:0] context_start;
 
   assign context_start = regs_context_start;
 
@@ -59,7 +63,8 @@ module pg_loop_filters
   logic monitor_loop_reseed_s6;
 
   pg_lock_monitor #(
-      .COHERENT(COHERENT)
+      .COHERENT(COHERENT),
+      .CHANNELS(CHANNELS)
   ) u_lock_monitor (
       .clk                          (clk),
       .rst_n                        (rst_n),
@@ -124,7 +129,7 @@ module pg_loop_filters
   logic [GAIN_SHIFT_W-1:0] freq_acquire_shift_s1;
   logic [SCHEDULE_SHIFT_W-1:0] freq_step_shift_s1;
 
-  assign entry_cfg = regs_active_cfg[det_loop_job.channel];
+  assign entry_cfg = regs_active_cfg[det_loop_job.channel[CHANNEL_INDEX_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (det_loop_valid) begin
@@ -151,7 +156,7 @@ module pg_loop_filters
   logic freq_vq_s1;
   loop_control_t control_s1;
 
-  assign select_cfg = regs_active_cfg[job_s1.channel];
+  assign select_cfg = regs_active_cfg[job_s1.channel[CHANNEL_INDEX_W-1:0]];
   assign tracking_s1 = (monitor_loop_lock_state_s1 == LOCK_TRACK);
   assign freq_tracking_s1 = (monitor_loop_lock_state_s1 != LOCK_FREQ_ACQ);
   assign probe_ted_s1 = monitor_loop_probe_running_s1 && (monitor_loop_probe_select_s1 == PROBE_TED);
@@ -293,10 +298,11 @@ module pg_loop_filters
   end
 
   // loop state read, initial values for job 0
-  logic [NUM_CHANNELS-1:0][PHASE_W-1:0] loop_freq;
-  logic [NUM_CHANNELS-1:0][PHASE_W-1:0] loop_phase;
-  logic [NUM_CHANNELS-1:0][GAIN_W-1:0] loop_integrator;
+  logic [CHANNELS-1:0][PHASE_W-1:0] loop_freq;
+  logic [CHANNELS-1:0][PHASE_W-1:0] loop_phase;
+  logic [CHANNELS-1:0][GAIN_W-1:0] loop_integrator;
 
+  channel_index_t channel_index_s4;
   chan_cfg_t read_state_cfg;
   logic context_start_s4;
   logic [PHASE_W-1:0] freq_s5;
@@ -304,7 +310,8 @@ module pg_loop_filters
   logic signed [GAIN_W-1:0] integrator_s5;
   logic signed [GAIN_W:0] integrator_sum_s5;
 
-  assign read_state_cfg   = regs_active_cfg[job_s4.channel];
+  assign channel_index_s4 = job_s4.channel[CHANNEL_INDEX_W-1:0];
+  assign read_state_cfg   = regs_active_cfg[channel_index_s4];
   assign context_start_s4 = (job_s4.age == '0);
 
   always_ff @(posedge clk) begin
@@ -314,9 +321,9 @@ module pg_loop_filters
         phase_s5      <= '0;
         integrator_s5 <= '0;
       end else begin
-        freq_s5       <= loop_freq[job_s4.channel];
-        phase_s5      <= loop_phase[job_s4.channel];
-        integrator_s5 <= loop_integrator[job_s4.channel];
+        freq_s5       <= loop_freq[channel_index_s4];
+        phase_s5      <= loop_phase[channel_index_s4];
+        integrator_s5 <= loop_integrator[channel_index_s4];
       end
     end
   end
@@ -367,7 +374,7 @@ module pg_loop_filters
   // re-seed jump and integral phase term, which a first-order loop holds but
   // still adds
   chan_cfg_t jump_cfg;
-  assign jump_cfg = regs_active_cfg[job_s6.channel];
+  assign jump_cfg = regs_active_cfg[job_s6.channel[CHANNEL_INDEX_W-1:0]];
 
   job_t job_s7;
   loop_apply_t apply_s7;
@@ -385,18 +392,20 @@ module pg_loop_filters
   end
 
   // loop state and apply ring write-back
+  channel_index_t channel_index_s7;
   logic [RING_W-1:0] ring_entry_s7;
-  loop_apply_t [NUM_CHANNELS-1:0][RING_ENTRIES-1:0] apply_ring;
-  logic [NUM_CHANNELS-1:0][RING_ENTRIES-1:0] apply_ring_written;
+  loop_apply_t [CHANNELS-1:0][RING_ENTRIES-1:0] apply_ring;
+  logic [CHANNELS-1:0][RING_ENTRIES-1:0] apply_ring_written;
 
+  assign channel_index_s7 = job_s7.channel[CHANNEL_INDEX_W-1:0];
   assign ring_entry_s7 = job_s7.index[RING_W-1:0];
 
   always_ff @(posedge clk) begin
     if (valid_s7) begin
-      loop_freq[job_s7.channel]                 <= apply_s7.freq;
-      loop_phase[job_s7.channel]                <= apply_s7.phase;
-      loop_integrator[job_s7.channel]           <= integrator_s7;
-      apply_ring[job_s7.channel][ring_entry_s7] <= apply_s7;
+      loop_freq[channel_index_s7]                 <= apply_s7.freq;
+      loop_phase[channel_index_s7]                <= apply_s7.phase;
+      loop_integrator[channel_index_s7]           <= integrator_s7;
+      apply_ring[channel_index_s7][ring_entry_s7] <= apply_s7;
     end
   end
 
@@ -406,10 +415,10 @@ module pg_loop_filters
     if (!rst_n) begin
       apply_ring_written <= '0;
     end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
         if (context_start[c]) begin
           apply_ring_written[c] <= '0;
-        end else if (valid_s7 && (job_s7.channel == channel_t'(c))) begin
+        end else if (valid_s7 && (channel_index_s7 == channel_index_t'(c))) begin
           if (job_s7.age == '0) begin
             apply_ring_written[c] <= RING_ENTRIES'(1);
           end else begin
@@ -421,14 +430,17 @@ module pg_loop_filters
   end
 
   // front-end read
+  channel_index_t read_channel_index;
   chan_cfg_t read_cfg;
-  assign read_cfg = regs_active_cfg[front_loop_read_channel];
+
+  assign read_channel_index = front_loop_read_channel[CHANNEL_INDEX_W-1:0];
+  assign read_cfg = regs_active_cfg[read_channel_index];
 
   always_ff @(posedge clk) begin
     if (front_loop_read_valid) begin
-      if (apply_ring_written[front_loop_read_channel][front_loop_read_slot]
-          && !context_start[front_loop_read_channel]) begin
-        loop_front_apply <= apply_ring[front_loop_read_channel][front_loop_read_slot];
+      if (apply_ring_written[read_channel_index][front_loop_read_slot]
+          && !context_start[read_channel_index]) begin
+        loop_front_apply <= apply_ring[read_channel_index][front_loop_read_slot];
       end else begin
         loop_front_apply.timing_delta <= '0;
         loop_front_apply.freq         <= read_cfg.freq_init;
