@@ -205,21 +205,34 @@ Units too large to route whole here have size parameters used only by their
 layout blocks. Every default is the shipped size, and only the defaults are
 built into the product.
 
-====================  ===================  =======  =====================
-module                parameter            shipped  layout block
-====================  ===================  =======  =====================
-``pg_farrow``         ``OUTPUTS``          4        2
-``pg_farrow``         ``READ_SAMPLES``     16       4
-``pg_farrow``         ``JOB_SAMPLES``      13       3
-``pg_farrow``         ``CHANNELS``         16       2
-``pg_farrow``         ``JOB_SLOTS``        4        2
-``pg_mf_lane``        ``TAP_COUNT``        20       6
-``pg_profile_store``  ``PROFILE_COUNT``    4        2
-``pg_bmu``            ``ENDS``             4        1
-``pg_bmu``            ``PROJECTIONS``      4        2
-``pg_bmu``            ``CONFIG_CHANNELS``  16       1
-``pg_bmu``            ``CONFIG_PROFILES``  4        1
-====================  ===================  =======  =====================
+======================  ===================  =======  =====================
+module                  parameter            shipped  layout block
+======================  ===================  =======  =====================
+``pg_farrow``           ``OUTPUTS``          4        2
+``pg_farrow``           ``READ_SAMPLES``     16       4
+``pg_farrow``           ``JOB_SAMPLES``      13       3
+``pg_farrow``           ``CHANNELS``         16       2
+``pg_farrow``           ``JOB_SLOTS``        4        2
+``pg_mf_lane``          ``TAP_COUNT``        20       6
+``pg_profile_store``    ``PROFILE_COUNT``    4        2
+``pg_bmu``              ``ENDS``             4        1
+``pg_bmu``              ``PROJECTIONS``      4        2
+``pg_bmu``              ``CONFIG_CHANNELS``  16       1
+``pg_bmu``              ``CONFIG_PROFILES``  4        1
+``pg_viterbi``          ``ENDS``             4        2
+``pg_viterbi``          ``CONFIG_CHANNELS``  16       2
+``pg_viterbi``          ``CONFIG_PROFILES``  4        2
+``pg_apb_regs``         ``CHANNELS``         16       2
+``pg_apb_regs``         ``PROFILE_COUNT``    4        1
+``pg_admission``        ``CHANNELS``         16       2
+``pg_det_lock_stats``   ``PROJECTIONS``      4        2
+``pg_error_detectors``  ``PROJECTIONS``      4        2
+``pg_error_detectors``  ``CHANNELS``         16       2
+``pg_error_detectors``  ``QUEUE_DEPTH``      8        2
+``pg_ingress``          ``CHANNELS``         16       8
+``pg_ingress``          ``QUEUE_WORDS``      16       4
+``pg_lock_monitor``     ``CHANNELS``         16       4
+======================  ===================  =======  =====================
 
 A reduced ``pg_farrow`` keeps its line assembly, job slots, history and the
 whole interpolation pipeline at full width. It needs
@@ -235,3 +248,37 @@ of every cycle from its first ``PROJECTIONS`` pulses (an even number), and
 keeps only the low bits of channel and profile numbers, so a higher number
 reads the configuration of a lower one. Its block holds the unit's own logic
 with two projections.
+
+A reduced ``pg_viterbi`` takes ``ENDS`` ending states in each of the four
+cycles of a job, so its trellis has four times ``ENDS`` states, and it keeps
+the low bits of the start states in the profile tables. It keeps its job
+slots, context banks and context RAM, the predecessor table of every channel,
+the reference pipeline and the depth-one and decision outputs, and
+``pg_vit_best`` sees the ends it does not have as disabled. ``ENDS`` must be
+2 or 4, and the configuration is read as in a reduced ``pg_bmu``.
+
+A reduced ``pg_apb_regs`` keeps its address decode, access control, global
+registers, read mux and the profile locks over the whole channel and profile
+index range. A channel past its count reads zero and ignores writes, and a
+profile past its count has a zero header, which admission refuses. ``BUILD``
+gives the channel count the unit was built with.
+
+``pg_det_lock_stats`` at two projections correlates only the first two
+pulses. A reduced ``pg_error_detectors`` projects its first ``PROJECTIONS``
+pulses in the timing, phase and lock-statistics paths and keeps only the low
+bits of pulse and channel numbers, so a higher number selects a lower one.
+Its FDD, monitor, selections and job pipeline stay whole, so even at two
+projections, two channels and two queue entries it has 83,910 cells, too many
+to route here, and it has no layout block. Its queue is then shallower than
+the jobs that wait in it, so the reduced unit is for layout only.
+
+A reduced ``pg_ingress`` keeps its input register, admission, staging words,
+level and pointer updates, write queue and both sample FIFO banks, with eight
+channels and a write queue of four words. Both sizes are powers of two of at
+least two, and it keeps only the low bits of a channel number. The queue load
+bound holds only at the shipped sizes.
+
+A reduced ``pg_lock_monitor`` keeps its six-stage pipeline, window sums,
+schedule, probe and write-back logic whole, and holds state for ``CHANNELS``
+channels (a power of two from 2 to 16), indexed by the low bits of the
+channel number.

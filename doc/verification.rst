@@ -347,21 +347,40 @@ Layout sizes) must leave the shipped build unchanged. Each unit was checked
 once when they were added, and the checks were not made part of a make
 target:
 
-====================  ============================================================
-unit                  check at the default sizes
-====================  ============================================================
-``pg_farrow``         Yosys ``equiv_induct`` against the unit before the change,
-                      4,929 of 4,929 points proven, and an identical synthesized
-                      netlist
-``pg_mf_lane``        Yosys ``equiv_induct``, 4,463 of 4,463 points proven, and the
-                      lane at 4 to 20 taps against a 64-bit sum of products
-``pg_profile_store``  random writes and reads at one to four profiles against a
-                      reference, no equivalence proof
-``pg_bmu``            Yosys ``equiv_induct``, 5,027 of 5,027 points proven in the
-                      coherent build. The noncoherent proof was undecided after 20
-                      minutes, and eqy had proven 718 of 7,692 partitions when it
-                      was stopped
-====================  ============================================================
+======================  ============================================================
+unit                    check at the default sizes
+======================  ============================================================
+``pg_farrow``           Yosys ``equiv_induct`` against the unit before the change,
+                        4,929 of 4,929 points proven, and an identical synthesized
+                        netlist
+``pg_mf_lane``          Yosys ``equiv_induct``, 4,463 of 4,463 points proven, and
+                        the lane at 4 to 20 taps against a 64-bit sum of products
+``pg_profile_store``    random writes and reads at one to four profiles against a
+                        reference, no equivalence proof
+``pg_bmu``              Yosys ``equiv_induct``, 5,027 of 5,027 points proven in the
+                        coherent build. The noncoherent proof was undecided after 20
+                        minutes, and eqy had proven 718 of 7,692 partitions when it
+                        was stopped
+``pg_viterbi``          Yosys ``equiv_simple`` and ``equiv_induct``, 9,871 of 9,871
+                        points proven in the coherent build. The noncoherent proof
+                        ran out of its 2 GB cap with 24,042 of 26,314 points proven
+                        and none failed
+``pg_apb_regs``         Yosys ``equiv_simple`` of the unit with ``pg_admission``,
+                        flattened, 114,130 of 114,130 points proven in the coherent
+                        build. The noncoherent build, where ``COHERENT`` sets one
+                        bit of ``BUILD``, was not checked
+``pg_error_detectors``  Yosys ``equiv_simple``, 12,995 of 12,995 points proven in
+                        the coherent build and 13,004 of 13,004 in the noncoherent
+                        build, with the lock statistics, TED and masked sums inside
+``pg_ingress``          Yosys ``equiv_induct`` against the unit before the change,
+                        16,907 of 16,907 points proven with the two bank macros cut
+                        to shared ports, and ``formal-ingress`` passes at the
+                        defaults
+``pg_lock_monitor``     Yosys ``equiv_simple``, 9,385 of 9,385 points proven in each
+                        build, and ``pg_loop_filters`` flattened with it, 29,591 of
+                        29,591 in the coherent build and 29,590 of 29,590 in the
+                        noncoherent build
+======================  ============================================================
 
 Beyond these, every unit bench and top-level test runs on the shipped sizes,
 bit-exact against the bit-true model in both builds.

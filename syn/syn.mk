@@ -45,17 +45,24 @@ synth-unit:
 # parameter also at a reduced size. A block is a module name, or a name given
 # its own top and parameters below. Cell counts are from make synth-unit.
 #   pg_scheduler, pg_egress                  whole (16,341 and 28,407 cells)
-#   pg_ingress (58,664)                      pg_sample_fifo, pg_ingress_write_queue
+#   pg_ingress (58,664)                      pg_sample_fifo, pg_ingress_write_queue,
+#                                            and pg_ingress at eight channels and
+#                                            four write-queue words (26,938)
 #   pg_bmu (78,185)                          pg_bmu_project, one of four, and
 #                                            pg_bmu at one branch end, two
 #                                            projections and one channel and
 #                                            profile of configuration (21,312)
-#   pg_viterbi                               pg_vit_acs, pg_vit_best
-#   pg_error_detectors (120,170)             pg_det_project, one of ten, and
-#                                            pg_det_queue and pg_det_lock_stats
-#                                            whole (15,663)
+#   pg_viterbi (53,772)                      pg_vit_acs, pg_vit_best, and pg_viterbi
+#                                            at two ending states a cycle (eight
+#                                            states) and two channels and profiles
+#                                            of configuration (22,580)
+#   pg_error_detectors (120,170)             pg_det_project, one of ten,
+#                                            pg_det_queue whole, and
+#                                            pg_det_lock_stats at two of its four
+#                                            projections (25,193; 34,185 whole)
 #   pg_loop_filters (108,666)                pg_loop_gain, one of four, and
-#                                            pg_lock_monitor whole (47,240)
+#                                            pg_lock_monitor (47,240) at four
+#                                            channels (19,627)
 #   pg_apb_regs (174,893)                    pg_apb_channel, one of sixteen, and
 #                                            pg_admission whole (22,438)
 #   pg_front_end (119,055)                   pg_nco_derotator at two of its four
@@ -67,21 +74,24 @@ synth-unit:
 #                                            banks (21,384), and one pg_mf_lane
 #                                            (89,881) at 6 taps (27,078)
 #   pg_apb_regs                              also pg_profile_store (58,913) at
-#                                            two profiles (27,404)
+#                                            two profiles (27,404), and pg_apb_regs
+#                                            at two channels and one profile
+#                                            (35,394)
 # The lanes of pg_nco_derotator are identical, and only its group count and
 # sample select change with them. A reduced pg_farrow keeps its interpolation
 # pipeline at full width, and a reduced pg_mf_lane keeps its eight stages.
 PNR_UNITS ?= pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
-	pg_vit_acs pg_ingress_write_queue pg_det_queue pg_loop_gain pg_lock_monitor \
+	pg_vit_acs pg_ingress_write_queue pg_det_queue pg_loop_gain pg_lock_monitor_reduced \
 	pg_apb_channel pg_admission pg_nco_derotator_2lane pg_mf_line_ram pg_det_lock_stats \
-	pg_farrow_reduced pg_mf_lane_6tap pg_profile_store_2profile pg_bmu_reduced
+	pg_farrow_reduced pg_mf_lane_6tap pg_profile_store_2profile pg_bmu_reduced \
+	pg_viterbi_reduced pg_apb_regs_reduced pg_ingress_reduced
 
 pg_det_queue_params := WIDTH 486 DEPTH 8
 pg_nco_derotator_2lane_top := pg_nco_derotator
 pg_nco_derotator_2lane_params := LANES 2 GROUP_W 3
 pg_mf_line_ram_top := pg_ram_1r1w
 pg_mf_line_ram_params := WIDTH 64 DEPTH 64
-pg_det_lock_stats_params = $(call unit_params,pg_det_lock_stats) Y_W 19 SUM_W 22
+pg_det_lock_stats_params = $(call unit_params,pg_det_lock_stats) Y_W 19 SUM_W 22 PROJECTIONS 2
 pg_farrow_reduced_top := pg_farrow
 pg_farrow_reduced_params := OUTPUTS 2 READ_SAMPLES 4 JOB_SAMPLES 3 LANES 2 GROUP_W 1 \
 	WINDOW_W 2 COUNT_W 2 CHANNELS 2 JOB_SLOTS 2
@@ -92,6 +102,15 @@ pg_profile_store_2profile_params := PROFILE_COUNT 2
 pg_bmu_reduced_top := pg_bmu
 pg_bmu_reduced_params = $(call unit_params,pg_bmu) ENDS 1 PROJECTIONS 2 CONFIG_CHANNELS 1 \
 	CONFIG_PROFILES 1
+pg_viterbi_reduced_top := pg_viterbi
+pg_viterbi_reduced_params = $(call unit_params,pg_viterbi) ENDS 2 CONFIG_CHANNELS 2 \
+	CONFIG_PROFILES 2
+pg_apb_regs_reduced_top := pg_apb_regs
+pg_apb_regs_reduced_params = $(call unit_params,pg_apb_regs) CHANNELS 2 PROFILE_COUNT 1
+pg_ingress_reduced_top := pg_ingress
+pg_ingress_reduced_params := CHANNELS 8 QUEUE_WORDS 4
+pg_lock_monitor_reduced_top := pg_lock_monitor
+pg_lock_monitor_reduced_params = $(call unit_params,pg_lock_monitor) CHANNELS 4
 
 pnr_top = $(if $($(1)_top),$($(1)_top),$(1))
 pnr_params = $(if $($(1)_params),$($(1)_params),$(call unit_params,$(call pnr_top,$(1))))

@@ -105,7 +105,7 @@ been measured, and checks that fail, are listed under known issues.
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.80 % of lines, 98.34 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement | coherent build on the present RTL with Booth multipliers: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane (`u_mf_bank/g_lane[0].u_lane/product_high_s2`); 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build, not yet run with Booth multipliers: on the RTL before the size parameters of `pg_bmu`, 1,337,781 cells, 180,355.2 um2 including 19 macros (9,565.4 um2) and WNS -14.3 ps at one endpoint of the Farrow's second Horner step, 49 min and 5.0 GB (a listed failure) | `make synth`, `make synth BUILD=noncoherent` |
-| layout | 6 of 20 blocks pass at both corners with every net routed and no DRC violation; the others did not finish or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
+| layout | 7 of 23 blocks pass at both corners with every net routed and no DRC violation, among them `pg_farrow_reduced` with the Farrow's whole interpolation pipeline at +104.1 ps WC setup; the others did not finish, miss timing or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist (same RTL as the synthesis row): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
 
@@ -154,24 +154,31 @@ run through their repeated sub-blocks. Slack is in ps.
 | `pg_ingress_write_queue` | whole, in `pg_ingress` | | | | | not finished |
 | `pg_det_queue` | whole (8 entries of 486 bits) | | | | | not finished |
 | `pg_egress` | whole | 27,853 | | | | not finished |
-| `pg_det_lock_stats` | whole (`Y_W` 19, `SUM_W` 22) | | | | | fail in its first attempt: stopped by its 10 GB address-space cap in detailed routing after 38 min (9.5 GB resident) |
+| `pg_det_lock_stats` | at two of its four projections (`Y_W` 19, `SUM_W` 22) | 25,193 | | | | not run at this size. Whole (34,185 cells with its four projections) its first attempt stopped at its 10 GB address-space cap in detailed routing after 38 min (9.5 GB resident) |
 | `pg_vit_acs` | whole, in `pg_viterbi` | 22,511 | 0 | -4.8, 42.6 | 592.8, 27.6 | fail in its second attempt, every net routed, on the present RTL before Booth mapping, which this unit does not use (45 min, 6.8 GB). The failing path starts at the input `start_state_s1`, which selects the old metric of every branch and fans out through three buffers to about 130 loads after its input budget of 30 % of the period. The first attempt stopped at its 5 GB cap in detailed routing |
-| `pg_farrow_reduced` | `pg_farrow` at two outputs, a 7-sample line, two history rows and two job slots | 29,311 | | | | not run |
+| `pg_farrow_reduced` | `pg_farrow` at two outputs, a 7-sample line, two history rows and two job slots, with the whole interpolation pipeline | 26,853 | 0 | 104.1, 41.1 | 771.4, 21.9 | pass on the present RTL with Booth multipliers (52 min, 8.1 GB) |
 | `pg_mf_lane_6tap` | one `pg_mf_lane` at 6 taps | 27,078 | | | | not run |
 | `pg_profile_store_2profile` | `pg_profile_store` at two profiles | 27,404 | | | | not run |
 | `pg_bmu_reduced` | `pg_bmu` at one branch end, two projections and one channel and profile of configuration | 21,312 | | | | not run |
-| `pg_sample_fifo`, `pg_lock_monitor` (47,240 cells), `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
+| `pg_viterbi_reduced` | `pg_viterbi` at two ending states a cycle (eight states) and two channels and profiles of configuration | 22,580 | | | | not run |
+| `pg_apb_regs_reduced` | `pg_apb_regs` at two channels and one profile | 35,394 | | | | not run |
+| `pg_ingress_reduced` | `pg_ingress` at eight channels and four write-queue words | 26,938 | | | | not run |
+| `pg_lock_monitor_reduced` | `pg_lock_monitor` (47,240 cells) at four channels | 19,627 | | | | not run |
+| `pg_sample_fifo`, `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
 
-`pg_farrow`, `pg_mf_lane`, `pg_profile_store` and `pg_bmu` have size
-parameters for their reduced blocks, whose defaults are the shipped sizes
-(see the microarchitecture, Layout sizes). What no block covers, so that its
-layout timing is unchecked: the top-level logic of the other split units
-(for example 25,540 cells around the FIFO of `pg_ingress`), which cannot be
-brought within about 30,000 cells without reducing sub-units that have no
-size parameter (the write queue and sample FIFO of `pg_ingress`, the lock
-statistics of `pg_error_detectors`, the trellis of `pg_viterbi`), and the
-paths between units, which are checked only against port budgets of 30 % of
-the period.
+`pg_farrow`, `pg_mf_lane`, `pg_profile_store`, `pg_bmu`, `pg_viterbi`,
+`pg_apb_regs`, `pg_ingress`, `pg_lock_monitor`, `pg_det_lock_stats` and
+`pg_error_detectors` have size parameters for their reduced blocks, whose
+defaults are the shipped sizes (see the microarchitecture, Layout sizes, and
+the verification chapter, Layout size parameters). What no block covers, so
+that its layout timing is unchecked: the top-level logic of
+`pg_error_detectors` (83,910 cells at two projections, two channels and two
+queue entries, most of it its FDD and lock statistics), `pg_loop_filters`
+(38,694 cells at two channels, 15,631 of them in its four gains),
+`pg_front_end` and `pg_mf_bank`, whose sub-units are too large even at their
+smallest sizes for a block of about 30,000 cells, and the paths between
+units, which are checked only against port budgets of 30 % of the period.
+These need a hierarchical layout that places the routed sub-blocks as macros.
 
 ## Known issues
 
@@ -187,7 +194,7 @@ without failing the per-landing run.
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
 | The noncoherent build has not been synthesized with Booth multipliers, and its last full-size run missed 600 MHz by 14.3 ps at one endpoint before placement (`make synth BUILD=noncoherent`) | That run used array multipliers, which left the 22 x 9 partial product of the second Horner step of `pg_farrow` at 1,620.9 ps against 1,606.6 ps available. With Booth multipliers the coherent build meets 600 MHz with +280.5 ps, and `pg_farrow`, which both builds share, has +264.5 ps alone (`make synth`, `make synth-unit UNIT=pg_farrow`). The noncoherent run was not repeated because each full-size synthesis runs alone within the memory rule of this machine. Before placement the synchronized reset is one unbuffered net, so the timing script disables the arcs from its load pins, and only data pins are timed |
-| Layout passes for 6 of 20 blocks (`make pnr-report`) | `pg_apb_channel`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. The first attempt at `pg_det_lock_stats` stopped at its 10 GB memory cap in detailed routing. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the high-fanout input `start_state_s1` (its first attempt stopped at a 5 GB cap). `pg_sample_fifo`, `pg_lock_monitor`, `pg_admission`, one line bank, the two-lane derotator and the four reduced blocks were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_ingress`, `pg_error_detectors`, `pg_viterbi`, `pg_apb_regs`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
+| Layout passes for 7 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_sample_fifo`, `pg_admission`, one line bank, the two-lane derotator and the eight reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted within the memory rule of this machine. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
