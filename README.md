@@ -164,7 +164,8 @@ run through their repeated sub-blocks. Slack is in ps.
 | `pg_apb_regs_reduced` | `pg_apb_regs` at two channels and one profile | 35,394 | | | | not run |
 | `pg_ingress_reduced` | `pg_ingress` at eight channels and four write-queue words | 26,938 | | | | not run |
 | `pg_lock_monitor_reduced` | `pg_lock_monitor` (47,240 cells) at four channels | 19,627 | | | | not run |
-| `pg_sample_fifo`, `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
+| `pg_sample_fifo` | whole, in `pg_ingress` | 10,090 | 0 | 509.4, 0.2 | 572.9, -14.1 | fail in its first attempt, every net routed (36 min, 6.4 GB): BC hold from the write-data inputs, with their minimum input delay of 20 ps, straight to the data pins of the RAM macros (TNS -2,904.1 ps), which hold repair left |
+| `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
 
 `pg_farrow`, `pg_mf_lane`, `pg_profile_store`, `pg_bmu`, `pg_viterbi`,
 `pg_apb_regs`, `pg_ingress`, `pg_lock_monitor`, `pg_det_lock_stats` and
@@ -194,7 +195,7 @@ without failing the per-landing run.
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
 | The noncoherent build has not been synthesized with Booth multipliers, and its last full-size run missed 600 MHz by 14.3 ps at one endpoint before placement (`make synth BUILD=noncoherent`) | That run used array multipliers, which left the 22 x 9 partial product of the second Horner step of `pg_farrow` at 1,620.9 ps against 1,606.6 ps available. With Booth multipliers the coherent build meets 600 MHz with +280.5 ps, and `pg_farrow`, which both builds share, has +264.5 ps alone (`make synth`, `make synth-unit UNIT=pg_farrow`). The noncoherent run was not repeated because each full-size synthesis runs alone within the memory rule of this machine. Before placement the synchronized reset is one unbuffered net, so the timing script disables the arcs from its load pins, and only data pins are timed |
-| Layout passes for 7 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_sample_fifo`, `pg_admission`, one line bank, the two-lane derotator and the eight reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
+| Layout passes for 7 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. `pg_sample_fifo` routes with no DRC violation in its first attempt but misses BC hold by 14.1 ps from its write-data inputs to the RAM macros. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the eight reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted within the memory rule of this machine. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
