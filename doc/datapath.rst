@@ -369,11 +369,12 @@ in frequency acquisition. The monitor keeps four window sums ``Sr, St, Sc,
 Sm`` of ``c_ref``, ``e_ted``, ``c_phase`` and ``e_mon`` (40 bits,
 saturating), a window count, a hold-off count, the schedule step ``k``
 (3 bits), the step count (37 bits, the jobs counted in the present step),
-the false-lock run ``r`` (2 bits) and the refinement run ``q`` (4 bits).
-When a context starts, the hold-off is 9 and the sums, the counts, ``k``,
-``r`` and ``q`` are zero. Any commit that takes effect without starting a
-context sets the hold-off to 9 and clears the sums, the window count, ``r``
-and ``q``. It keeps the lock state and the step
+the false-lock run ``r`` (2 bits), the refinement run ``q`` (4 bits), the
+floor run ``f`` (2 bits) and the loss run ``b`` (2 bits). When a context
+starts, the hold-off is 9 and the sums, the counts, ``k``, ``r``, ``q``,
+``f`` and ``b`` are zero. Any commit that takes effect without starting a
+context sets the hold-off to 9 and clears the sums, the window count, ``r``,
+``q``, ``f`` and ``b``. It keeps the lock state and the step
 count, and it keeps ``k`` limited to the new ``steps``
 (``k = min(k, steps)``).
 
@@ -403,9 +404,9 @@ fields of ``FREQ_SCHEDULE``. The reset value of the register, zero, gives a
 schedule of one step of one job, which is complete after the first counted
 job.
 
-A window is judged with four conditions. The thresholds are the channel's
-32-bit registers. ``freq_threshold``, ``phase_threshold``, ``false_high``
-and ``false_low`` are signed and are sign-extended to 40 bits,
+A window is judged with five conditions. The thresholds are the channel's
+32-bit registers. ``freq_threshold``, ``phase_threshold``, ``false_high``,
+``false_low`` and ``ref_floor`` are signed and are sign-extended to 40 bits,
 ``timing_threshold`` is unsigned and is zero-extended, and every comparison
 is made on 40-bit signed values. A frequency or phase threshold of
 ``0x80000000`` makes its condition true for any sum of ``-2^31`` or more,
@@ -422,6 +423,7 @@ phase good        ``Sc >= phase_threshold`` in the coherent build, always
 timing good       ``|St| < timing_threshold``
 false lock        ``Sm >= false_high`` or ``Sm <= false_low``, and timing
                   good
+below floor       ``Sr <= ref_floor``
 ================  ===========================================================
 
 The false-lock band is signed, because the monitor sum of a channel locked
@@ -439,8 +441,12 @@ The first row of the following table that matches the state and the
 conditions decides the result. ``R`` is ``reseed_windows`` (``LOCK_WINDOW``
 bits 17:16), read as 1 when it is 0. ``Q`` is ``refine_windows``
 (``LOCK_WINDOW`` bits 23:20), and the two rows that use it apply only when
-it is not 0. The conditions read ``r`` and ``q`` as they were before the
-window.
+it is not 0. ``F`` is ``floor_windows`` (``LOCK_WINDOW`` bits 19:18), and
+the row that uses it applies only when it is not 0. ``B`` is
+``loss_windows`` (``LOCK_WINDOW`` bits 25:24), read as 1 when it is 0. The
+conditions read ``r``, ``q``, ``f`` and ``b`` as they were before the
+window. A window is bad when it is not frequency good, not timing good or
+not phase good.
 
 =========  ========================================  =========================
 state      condition                                 result
@@ -449,6 +455,7 @@ state      condition                                 result
 3          ``q >= Q - 1``                            re-seed, state 0
 3          false lock                                re-seed, state 3
 3          frequency good                            state 1
+3          below floor and ``f + 1 >= F``            re-seed, state 3
 1          false lock                                re-seed, state 1
 1          not frequency good                        state 0
 1          timing good and phase good                state 2, lock event
@@ -456,8 +463,8 @@ state      condition                                 result
 1          not phase good                            state 3
 2          false lock and ``r + 1 >= R``             re-seed, loss event,
                                                      state 1
-2          not frequency good                        loss event, state 0
-2          not timing good or not phase good         loss event, state 1
+2          not frequency good and ``b + 1 >= B``     loss event, state 0
+2          bad and ``b + 1 >= B``                    loss event, state 1
 =========  ========================================  =========================
 
 Any other combination leaves the state unchanged. A window judged in state
@@ -465,13 +472,27 @@ Any other combination leaves the state unchanged. A window judged in state
 false lock and to ``max(0, r - 1)`` when it does not, so a false lock that
 shows in most windows still reaches ``R``, while a locked channel whose
 monitor sum leaves the band in a rare window does not. Every other judged
-window sets ``r`` to zero. ``R`` applies in tracking only. In states 3 and
+window sets ``r`` to zero. The loss run ``b`` follows the same rule on bad
+windows. A window judged in state 2 that leaves the channel in state 2 sets
+``b`` to ``b + 1`` when it is bad and to ``max(0, b - 1)`` when it is not,
+and every other judged window sets ``b`` to zero. A loss that makes every window bad is therefore reported
+after ``B`` windows, a locked channel whose sums fall out of range in a rare
+window keeps tracking, and with ``B = 1`` every bad window ends tracking as
+before. Where the run ends, the window that
+completes it chooses the state. A loss whose last window has a reference
+coherence below the frequency threshold goes to state 0, and any other loss
+goes to state 1 and keeps the schedule complete, so only a loss that the
+frequency statistic shows restarts the frequency gain schedule. ``R``
+applies in tracking only. In states 3 and
 1 the channel has not passed the lock conditions yet, a false-lock window
 there most likely comes from a timing false lock, and a re-seed costs only a
 pull-in. A window judged in state 3 or 1 that leaves the channel in state
 3 or 1 sets ``q`` to ``min(15, q + 1)``, and every other judged window sets
 ``q`` to zero, so ``q`` counts the windows since the channel left state 0,
-including those in which it passed between states 3 and 1. A transition
+including those in which it passed between states 3 and 1. A window judged
+in state 3 that leaves the channel in state 3 without a re-seed sets ``f``
+to ``f + 1`` when it is below the floor and to ``max(0, f - 1)`` when it is
+not, and every other judged window sets ``f`` to zero. A transition
 from state 1, 2 or 3 into state 0 clears ``k`` and the step count, so a
 channel that falls back to frequency acquisition runs the whole schedule
 again from the acquisition gain. It keeps the frequency word.
@@ -497,7 +518,21 @@ longer falls back and acquires again instead of locking. The 4-bit field
 holds at most 15, which is below the longest stays measured in four modes
 (see Loop settings).
 With ``Q`` at 0 such a channel can wait in state 3 or 1 until a commit that
-starts a context or a soft reset. No
+starts a context or a soft reset.
+
+The floor ends the commonest of those waits much sooner. A channel at a
+timing false lock often decides most symbols wrongly against a correct
+carrier, and its ``c_ref`` then lies below anything that noise or a
+slipping carrier gives (see Quaternary 3RC).
+With ``F`` not 0, a run of windows below the floor judged in state 3,
+counted up and down as ``f``, re-seeds the channel when it reaches ``F``,
+and the channel stays in state 3 with the
+frequency word and the schedule kept. It is reported as every re-seed is.
+Such a channel is re-seeded by the end of the ``F``-th window judged in
+state 3, at most ``F (W + 9)`` jobs after it entered the state or after its
+last re-seed. Windows in state 1 are not judged against the floor, because
+a channel there whose ``c_ref`` falls below the frequency threshold
+returns to state 0 anyway. No
 window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
 decisions and hence on the carrier phase, which no loop tracks in that state.
 A re-seed adds the
@@ -511,8 +546,9 @@ starts with job ``n + 10``. The window length must be at least 16, which
 exceeds this delay. Re-seeds happen at most once every ``W + 9`` jobs.
 
 Because every transition happens at the end of a window, a loss of lock
-that lasts from job ``n`` onward is reported by the end of the first window
-that starts after ``n``, at most ``2 W + 9`` jobs later, where the 9 is the
+that lasts from job ``n`` onward makes every window from the first that
+starts after ``n`` bad and is reported by the end of the ``B``-th of them,
+at most ``(B + 1) W + 9`` jobs later, where the 9 is the
 hold-off of a commit or re-seed just before ``n``. A timing false lock in
 tracking that passes every other condition is reported by the end of the
 ``R``-th window that starts after ``n``, at most ``(R + 1) W + 9`` jobs
@@ -529,7 +565,7 @@ it has added ``probe_length`` errors. While it runs, the monitor is frozen
 selected loop makes no update. A probe that does not select the FDD leaves
 the frequency loop running at the gain of its present step, so that step
 lasts longer by the length of the probe. A probe starts with a commit,
-which clears ``r`` and ``q``. When it completes, the sum is held for software, the probe-done
+which clears ``r``, ``q``, ``f`` and ``b``. When it completes, the sum is held for software, the probe-done
 event is raised and the loops and monitor resume.
 
 Loop filters
@@ -1106,7 +1142,8 @@ quarter of the symbol rate (seeds 9120 to 9159).
 Loss of lock
 ~~~~~~~~~~~~
 
-A loss that persists is reported within ``2 W + 9`` jobs. In GMSK tracking
+A loss that persists is reported within ``(B + 1) W + 9`` jobs. The
+figures of this section were measured with ``B = 1``. In GMSK tracking
 at Es/N0 10 dB a frequency step of 0.004 to 1.0 cycles per symbol was
 reported within that bound in every run (20 runs at each of 0.004, 0.005,
 0.01, 0.02, 0.05, 0.15, 0.25, 0.3, 0.4, 0.45, 0.75 and 1.0), except

@@ -139,7 +139,7 @@ set.
 Channel registers
 ~~~~~~~~~~~~~~~~~
 
-Offsets ``0x00`` to ``0x50`` are shadow configuration registers. Software
+Offsets ``0x00`` to ``0x54`` are shadow configuration registers. Software
 writes them freely, and they take effect together at a commit. Reading them
 returns the shadow value. Offsets ``0xC0`` to ``0xC8`` read back the active
 configuration.
@@ -159,11 +159,8 @@ offset    name                  access  reset       description
 0x24      ``GAIN_PHASE_TRK``    RW      0           proportional phase gain
 0x28      ``GAIN_PHINT_ACQ``    RW      0           integral phase gain
 0x2C      ``GAIN_PHINT_TRK``    RW      0           integral phase gain
-0x30      ``LOCK_WINDOW``       RW      64          bits 15:0 window length,
-                                                    symbols, bits 17:16
-                                                    ``reseed_windows``,
-                                                    bits 23:20
-                                                    ``refine_windows``
+0x30      ``LOCK_WINDOW``       RW      64          window length and runs,
+                                                    fields below
 0x34      ``FREQ_THRESHOLD``    RW      0x7FFFFFFF  reference coherence sum
                                                     at or above it is
                                                     frequency good, signed
@@ -186,6 +183,9 @@ offset    name                  access  reset       description
                                                     signed
 0x50      ``FREQ_SCHEDULE``     RW      0           frequency gain schedule,
                                                     fields below
+0x54      ``REF_FLOOR``         RW      0x80000000  reference coherence sum
+                                                    at or below it is below
+                                                    the floor, signed
 0x80      ``CMD``               WO      0           bit 0 commit, bit 1 soft
                                                     reset, bit 2 clear counters
 0x84      ``STATUS``            RO      0           see fields below
@@ -227,14 +227,30 @@ bits     field                   meaning
 
 Gain registers hold the mantissa in bits 15:0 and the shift in bits 20:16.
 
-``LOCK_WINDOW`` bits 17:16 give ``reseed_windows``, the number of windows
-in a row that must show false lock before a channel in tracking is
-re-seeded. The monitor uses one for a field of zero, and the field reads
-back as written. Bits 23:20 give ``refine_windows``, the most judged windows
-that a channel spends in lock states 3 and 1 after frequency acquisition
-before it is re-seeded and returns to frequency acquisition (lock state 0).
-Zero sets no limit. The other bits of
-``LOCK_WINDOW`` read as zero.
+``LOCK_WINDOW`` fields (see the lock monitor in the datapath
+specification). Every field reads back as written, and the other bits read
+as zero.
+
+=======  ===================  =================================================
+bits     field                meaning
+=======  ===================  =================================================
+15:0     window length        symbols in a lock window, at least 16
+17:16    ``reseed_windows``   run of false-lock windows that re-seeds a
+                              channel in tracking, 0 read as 1
+19:18    ``floor_windows``    run of windows below ``REF_FLOOR`` that
+                              re-seeds a channel in frequency refinement
+                              (lock state 3), 0 for none
+23:20    ``refine_windows``   most judged windows in lock states 3 and 1
+                              before a channel is re-seeded and returns to
+                              frequency acquisition (lock state 0), 0 for no
+                              limit
+25:24    ``loss_windows``     run of bad windows that ends tracking (a loss
+                              of lock), 0 read as 1
+=======  ===================  =================================================
+
+The runs count up on a window that shows their condition and down to zero
+on one that does not, so a run of ``N`` is reached when such windows
+outnumber the others by ``N`` since the count was last zero.
 
 ``FREQ_SCHEDULE`` fields (see the lock monitor in the datapath
 specification):
