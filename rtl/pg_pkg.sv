@@ -82,6 +82,8 @@ package pg_pkg;
   localparam logic [31:0] FALSE_LOW_RESET = 32'h8000_0000;
   localparam int unsigned RESEED_WINDOWS_W = 2;
   localparam int unsigned REFINE_WINDOWS_W = 4;
+  localparam int unsigned FLOOR_WINDOWS_W = 2;
+  localparam int unsigned LOSS_WINDOWS_W = 2;
   localparam int unsigned PROBE_SUM_W = 48;
   localparam int unsigned PROBE_COUNT_W = 16;
 
@@ -184,6 +186,9 @@ package pg_pkg;
     logic [15:0] lock_window;
     logic [RESEED_WINDOWS_W-1:0] reseed_windows;
     logic [REFINE_WINDOWS_W-1:0] refine_windows;
+    logic [FLOOR_WINDOWS_W-1:0] floor_windows;
+    logic [LOSS_WINDOWS_W-1:0] loss_windows;
+    logic [ERR_W+7:0] ref_floor;
     logic [ERR_W+7:0] freq_threshold;
     logic [ERR_W+7:0] timing_threshold;
     logic [ERR_W+7:0] phase_threshold;
