@@ -442,7 +442,7 @@ conditions decides the result. ``R`` is ``reseed_windows`` (``LOCK_WINDOW``
 bits 17:16), read as 1 when it is 0. ``Q`` is ``refine_windows``
 (``LOCK_WINDOW`` bits 23:20), and the two rows that use it apply only when
 it is not 0. ``F`` is ``floor_windows`` (``LOCK_WINDOW`` bits 19:18), and
-the row that uses it applies only when it is not 0. ``B`` is
+the two rows that use it apply only when it is not 0. ``B`` is
 ``loss_windows`` (``LOCK_WINDOW`` bits 25:24), read as 1 when it is 0. The
 conditions read ``r``, ``q``, ``f`` and ``b`` as they were before the
 window. A window is bad when it is not frequency good, not timing good or
@@ -457,6 +457,7 @@ state      condition                                 result
 3          frequency good                            state 1
 3          below floor and ``f + 1 >= F``            re-seed, state 3
 1          false lock                                re-seed, state 1
+1          below floor and ``f + 1 >= F``            re-seed, state 3
 1          not frequency good                        state 0
 1          timing good and phase good                state 2, lock event
 1          ``q >= Q - 1``                            re-seed, state 0
@@ -489,10 +490,14 @@ there most likely comes from a timing false lock, and a re-seed costs only a
 pull-in. A window judged in state 3 or 1 that leaves the channel in state
 3 or 1 sets ``q`` to ``min(15, q + 1)``, and every other judged window sets
 ``q`` to zero, so ``q`` counts the windows since the channel left state 0,
-including those in which it passed between states 3 and 1. A window judged
-in state 3 that leaves the channel in state 3 without a re-seed sets ``f``
-to ``f + 1`` when it is below the floor and to ``max(0, f - 1)`` when it is
-not, and every other judged window sets ``f`` to zero. A transition
+including those in which it passed between states 3 and 1. The floor run
+``f`` is counted over the same windows. A window judged in state 3 or 1
+that leaves the channel in state 3 or 1 without a re-seed sets ``f`` to
+``min(3, f + 1)`` when it is below the floor and to ``max(0, f - 1)`` when
+it is not, and every other judged window sets ``f`` to zero. ``f`` counts
+whatever ``F`` is, and the rows compare ``f + 1`` with ``F`` without
+overflow, so ``F = 0`` only turns the rows off. Every commit clears it, so
+a new ``F`` starts from zero. A transition
 from state 1, 2 or 3 into state 0 clears ``k`` and the step count, so a
 channel that falls back to frequency acquisition runs the whole schedule
 again from the acquisition gain. It keeps the frequency word.
@@ -524,15 +529,27 @@ The floor ends the commonest of those waits much sooner. A channel at a
 timing false lock often decides most symbols wrongly against a correct
 carrier, and its ``c_ref`` then lies below anything that noise or a
 slipping carrier gives (see Quaternary 3RC).
-With ``F`` not 0, a run of windows below the floor judged in state 3,
-counted up and down as ``f``, re-seeds the channel when it reaches ``F``,
-and the channel stays in state 3 with the
-frequency word and the schedule kept. It is reported as every re-seed is.
-Such a channel is re-seeded by the end of the ``F``-th window judged in
-state 3, at most ``F (W + 9)`` jobs after it entered the state or after its
-last re-seed. Windows in state 1 are not judged against the floor, because
-a channel there whose ``c_ref`` falls below the frequency threshold
-returns to state 0 anyway. No
+With ``F`` not 0, a run of windows below the floor judged in states 3 and
+1, counted up and down as ``f``, re-seeds the channel when it reaches
+``F``, and the channel continues in state 3 with the frequency word and the
+schedule kept. It is reported as every re-seed is. With no commit in
+between, a channel whose windows are all below the floor is re-seeded by
+the end of the ``F``-th window judged in states 3 and 1, at most
+``F (W + 9)`` jobs after it left state 0 or was last re-seeded. In state 1
+the floor row comes before the return to state 0, which would clear
+``f``. A false point whose ``c_ref`` alternates from window to window
+between frequency good and below the floor still passes through state 0,
+where ``q`` and ``f`` are cleared, unless ``F`` is 1.
+
+The floor is an absolute level, like the thresholds, and it holds for the
+input level that the loop settings assume. ``c_ref`` scales with the signal
+power, so at a higher input level a slipping carrier can reach a floor
+chosen for the nominal level, and the noise-only ``c_ref`` grows with the
+noise power. A channel that crosses the floor without a false lock only
+loses a timing pull-in, because the frequency word, the schedule and the
+phase loop are kept, and a noise-only channel that is re-seeded by the
+floor still never reaches tracking. The loop settings give the floor of
+each mode with the noise power at which noise crosses it. No
 window is judged on ``Sr`` in state 0, because ``c_ref`` depends on the
 decisions and hence on the carrier phase, which no loop tracks in that state.
 A re-seed adds the
@@ -552,7 +569,8 @@ at most ``(B + 1) W + 9`` jobs later, where the 9 is the
 hold-off of a commit or re-seed just before ``n``. A timing false lock in
 tracking that passes every other condition is reported by the end of the
 ``R``-th window that starts after ``n``, at most ``(R + 1) W + 9`` jobs
-later.
+later. These bounds assume no commit after ``n``, because a commit clears
+the runs and restarts them.
 
 S-curve probe
 ~~~~~~~~~~~~~
@@ -680,8 +698,9 @@ phase loop comes at the first window end after the last step has run for
 its whole length. ``length_shift`` lets each step last longer than the one
 before, in proportion to the time constant of its loop when it equals
 ``step_shift``. Every loss back to state 0 starts the schedule again from
-the acquisition gain, so a locked channel that loses lock on one window with
-a low ``c_ref`` spends the whole schedule before it can lock again. With
+the acquisition gain, so a locked channel that loses lock through a low
+``c_ref`` spends the whole schedule before it can lock again. The loss run
+``B`` keeps a rare low window from doing so. With
 ``FREQ_SCHEDULE`` zero state 0 is one window at the acquisition gain, as the
 GMSK loop files use it.
 

@@ -238,8 +238,8 @@ bits     field                meaning
 17:16    ``reseed_windows``   run of false-lock windows that re-seeds a
                               channel in tracking, 0 read as 1
 19:18    ``floor_windows``    run of windows below ``REF_FLOOR`` that
-                              re-seeds a channel in frequency refinement
-                              (lock state 3), 0 for none
+                              re-seeds a channel in lock states 3 and 1,
+                              0 for none
 23:20    ``refine_windows``   most judged windows in lock states 3 and 1
                               before a channel is re-seeded and returns to
                               frequency acquisition (lock state 0), 0 for no
@@ -248,9 +248,9 @@ bits     field                meaning
                               of lock), 0 read as 1
 =======  ===================  =================================================
 
-The runs count up on a window that shows their condition and down to zero
-on one that does not, so a run of ``N`` is reached when such windows
-outnumber the others by ``N`` since the count was last zero.
+The false-lock, floor and loss runs count up by one on a window that shows
+their condition and down by one, not below zero, on a window that does not.
+Every commit clears them.
 
 ``FREQ_SCHEDULE`` fields (see the lock monitor in the datapath
 specification):
@@ -400,8 +400,9 @@ its flush or admission                  its partial word, then the soft reset
 commit during the frequency gain        a commit that does not start a context
 schedule                                keeps the lock state, the step count
                                         and the step, limited to the new
-                                        ``steps``, and clears the false-lock
-                                        run; a commit that starts a context
+                                        ``steps``, and clears the false-lock,
+                                        refinement, floor and loss runs; a
+                                        commit that starts a context
                                         restarts the schedule at step 0
 soft reset during the frequency gain    the context starts again at step 0
 schedule
