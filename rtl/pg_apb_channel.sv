@@ -74,6 +74,7 @@ module pg_apb_channel
   localparam logic [5:0] WORD_PROBE = 6'h12;
   localparam logic [5:0] WORD_FALSE_LOW = 6'h13;
   localparam logic [5:0] WORD_FREQ_SCHEDULE = 6'h14;
+  localparam logic [5:0] WORD_REF_FLOOR = 6'h15;
   localparam logic [5:0] WORD_CMD = 6'h20;
   localparam logic [5:0] WORD_STATUS = 6'h21;
   localparam logic [5:0] WORD_EVENT = 6'h22;
@@ -111,6 +112,7 @@ module pg_apb_channel
     cfg.phase_threshold = COHERENCE_THRESHOLD_RESET;
     cfg.false_high      = FALSE_HIGH_RESET;
     cfg.false_low       = FALSE_LOW_RESET;
+    cfg.ref_floor       = REF_FLOOR_RESET;
     return cfg;
   endfunction
 
@@ -134,7 +136,9 @@ module pg_apb_channel
     word        = '0;
     word[15:0]  = cfg.lock_window;
     word[17:16] = cfg.reseed_windows;
+    word[19:18] = cfg.floor_windows;
     word[23:20] = cfg.refine_windows;
+    word[25:24] = cfg.loss_windows;
     return word;
   endfunction
 
@@ -190,7 +194,9 @@ module pg_apb_channel
       WORD_LOCK_WINDOW: begin
         shadow_next.lock_window    = apb_write_data[15:0];
         shadow_next.reseed_windows = apb_write_data[17:16];
+        shadow_next.floor_windows  = apb_write_data[19:18];
         shadow_next.refine_windows = apb_write_data[23:20];
+        shadow_next.loss_windows   = apb_write_data[25:24];
       end
       WORD_FREQ_THRESHOLD:   shadow_next.freq_threshold = apb_write_data;
       WORD_TIMING_THRESHOLD: shadow_next.timing_threshold = apb_write_data;
@@ -209,6 +215,7 @@ module pg_apb_channel
         shadow_next.freq_length_shift = apb_write_data[9:8];
         shadow_next.freq_step_length  = apb_write_data[31:16];
       end
+      WORD_REF_FLOOR:        shadow_next.ref_floor = apb_write_data;
       default:               ;
     endcase
   end
@@ -216,7 +223,7 @@ module pg_apb_channel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_cfg <= cfg_reset_value();
-    end else if (apb_write_valid && (apb_word <= WORD_FREQ_SCHEDULE)) begin
+    end else if (apb_write_valid && (apb_word <= WORD_REF_FLOOR)) begin
       shadow_cfg <= shadow_next;
     end
   end
@@ -496,6 +503,7 @@ module pg_apb_channel
       end
       WORD_FALSE_LOW:        apb_read_data = shadow_cfg.false_low;
       WORD_FREQ_SCHEDULE:    apb_read_data = schedule_word(shadow_cfg);
+      WORD_REF_FLOOR:        apb_read_data = shadow_cfg.ref_floor;
       WORD_STATUS:           apb_read_data = status_word;
       WORD_EVENT:            apb_read_data = APB_DATA_W'(channel_event);
       WORD_COMMIT_JOB:       apb_read_data = commit_job;

@@ -47,6 +47,7 @@ module pg_apb_regs
   localparam logic [31:0] BLOCK_ID = 32'h5047_4350;
   localparam logic [31:0] BLOCK_BUILD = {16'd0, 8'(CHANNELS), 7'd0, COHERENT};
   localparam int unsigned CHANNEL_INDEXES = 2 ** CHANNEL_W;
+  localparam logic [5:0] SHADOW_LAST_WORD = 6'h15;
 
   if (CHANNELS < 1 || CHANNELS > CHANNEL_INDEXES) begin : g_channel_count_check
     $error("pg_apb_regs: CHANNELS %0d does not fit the channel index", CHANNELS);
@@ -101,7 +102,7 @@ module pg_apb_regs
         endcase
       end
       4'h1: begin
-        if (address_channel_word <= 6'h14) begin
+        if (address_channel_word <= SHADOW_LAST_WORD) begin
           address_target   = TARGET_CHANNEL;
           address_writable = 1'b1;
         end else if ((address_channel_word == 6'h20) || (address_channel_word == 6'h22)) begin
@@ -162,7 +163,7 @@ module pg_apb_regs
   assign admission_busy_view = CHANNEL_INDEXES'(admission_busy);
 
   assign shadow_write_held = apb_pwrite && (decode_target == TARGET_CHANNEL)
-      && (decode_channel_word <= 6'h14) && admission_busy_view[decode_channel];
+      && (decode_channel_word <= SHADOW_LAST_WORD) && admission_busy_view[decode_channel];
   assign access_taken = apb_psel && apb_penable && !apb_pready && decode_valid
       && !shadow_write_held;
   assign profile_locked_now = profile_locked[decode_profile];

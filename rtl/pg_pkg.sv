@@ -80,6 +80,7 @@ package pg_pkg;
   localparam logic [31:0] COHERENCE_THRESHOLD_RESET = 32'h7FFF_FFFF;
   localparam logic [31:0] FALSE_HIGH_RESET = 32'h7FFF_FFFF;
   localparam logic [31:0] FALSE_LOW_RESET = 32'h8000_0000;
+  localparam logic [31:0] REF_FLOOR_RESET = 32'h8000_0000;
   localparam int unsigned RESEED_WINDOWS_W = 2;
   localparam int unsigned REFINE_WINDOWS_W = 4;
   localparam int unsigned FLOOR_WINDOWS_W = 2;

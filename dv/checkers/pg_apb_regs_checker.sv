@@ -30,7 +30,7 @@ module pg_apb_regs_checker
 );
 
   localparam int unsigned ACCESS_CYCLES_MAX = 7;
-  localparam logic [5:0] SHADOW_LAST_WORD = 6'h14;
+  localparam logic [5:0] SHADOW_LAST_WORD = 6'h15;
 
   function automatic logic header_in_range(input profile_header_t header);
     return ((header.bits_per_symbol == 2'd1) || (header.bits_per_symbol == 2'd2))
