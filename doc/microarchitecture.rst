@@ -185,18 +185,29 @@ same cycle returns the old data.
 Lock monitor
 ------------
 
-The lock monitor keeps the refinement run ``q`` of each channel in 4-bit
-flops beside the lock state and the false-lock run, 64 flops in all. A job
-reads it when it enters the monitor, as zero for the first job of a context,
-and carries it through the pipeline with the other monitor state. The
-comparison with ``refine_windows`` is made in the stage that reads the
-window length and the thresholds from the active configuration, and its
-result is registered, so the judgement stage sees one more flop input and no
-longer path. The new value is written back with the lock state. A commit or
-a context start clears the run of its channel in the write-back flops.
-Neither comes while the channel has a job in flight, so the clear never
-meets a write-back. The run and its pipeline copies are reset
+The lock monitor keeps three runs of each channel in flops beside the lock
+state and the false-lock run: the refinement run ``q`` (4 bits), the floor
+run ``f`` and the loss run ``b`` (2 bits each), 128 flops in all. A job
+reads them when it enters the monitor, as zero for the first job of a
+context, and carries them through the pipeline with the other monitor
+state. The comparisons of the runs with ``refine_windows``,
+``floor_windows`` and ``loss_windows`` are made in the stage that reads the
+window length and the thresholds from the active configuration, and their
+results are registered. ``ref_floor`` is registered in the same stage, and
+the below-floor comparison of ``Sr`` is made in the next stage beside the
+threshold comparisons, so the judgement stage sees a few more flop inputs
+and no longer path. The new values are written back with the lock state. A
+commit or a context start clears the runs of its channel in the write-back
+flops. Neither comes while the channel has a job in flight, so the clear
+never meets a write-back. The runs and their pipeline copies are reset
 asynchronously.
+
+The floor run saturates at 3 and is compared as ``f >= F - 1`` with ``F``
+not zero, so it never overflows. It can be stored at ``F`` or above only
+when ``REF_FLOOR`` is at or above ``FREQ_THRESHOLD``, through the
+frequency-good row of state 3, and the floor row of state 1 then re-seeds at
+the next window below the floor. The loss run needs no saturation, because a
+bad window that would take it to ``B`` ends tracking and clears it.
 
 Layout sizes
 ------------

@@ -67,6 +67,8 @@ module pg_lock_monitor
   logic [CHANNELS-1:0][STEP_COUNT_W-1:0] step_count;
   logic [CHANNELS-1:0][RESEED_WINDOWS_W-1:0] false_run;
   logic [CHANNELS-1:0][REFINE_WINDOWS_W-1:0] refine_run;
+  logic [CHANNELS-1:0][FLOOR_WINDOWS_W-1:0] floor_run;
+  logic [CHANNELS-1:0][LOSS_WINDOWS_W-1:0] loss_run;
   logic [CHANNELS-1:0] probe_running;
   probe_select_e [CHANNELS-1:0] probe_select;
   logic [CHANNELS-1:0][PROBE_COUNT_W-1:0] probe_length;
@@ -127,6 +129,8 @@ module pg_lock_monitor
   logic [STEP_COUNT_W-1:0] step_count_s1;
   logic [RESEED_WINDOWS_W-1:0] false_run_s1;
   logic [REFINE_WINDOWS_W-1:0] refine_run_s1;
+  logic [FLOOR_WINDOWS_W-1:0] floor_run_s1;
+  logic [LOSS_WINDOWS_W-1:0] loss_run_s1;
   logic errors_valid_s1;
   errors_t errors_s1;
   logic probe_running_s1;
@@ -168,8 +172,12 @@ module pg_lock_monitor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refine_run_s1 <= '0;
+      floor_run_s1  <= '0;
+      loss_run_s1   <= '0;
     end else if (det_loop_valid) begin
       refine_run_s1 <= entry_context_start ? '0 : refine_run[entry_channel];
+      floor_run_s1  <= entry_context_start ? '0 : floor_run[entry_channel];
+      loss_run_s1   <= entry_context_start ? '0 : loss_run[entry_channel];
     end
   end
 
@@ -230,6 +238,8 @@ module pg_lock_monitor
   logic [STEP_COUNT_W-1:0] step_count_inc_s2;
   logic [RESEED_WINDOWS_W-1:0] false_run_s2;
   logic [REFINE_WINDOWS_W-1:0] refine_run_s2;
+  logic [FLOOR_WINDOWS_W-1:0] floor_run_s2;
+  logic [LOSS_WINDOWS_W-1:0] loss_run_s2;
   logic [SCHEDULE_STEP_W-1:0] schedule_steps_s2;
   logic [SCHEDULE_SHIFT_W-1:0] schedule_length_shift_s2;
   logic [SCHEDULE_LENGTH_W-1:0] schedule_step_length_s2;
@@ -240,9 +250,13 @@ module pg_lock_monitor
     if (!rst_n) begin
       step_counted_s2 <= 1'b0;
       refine_run_s2   <= '0;
+      floor_run_s2    <= '0;
+      loss_run_s2     <= '0;
     end else if (valid_s1) begin
       step_counted_s2 <= step_counted_s1;
       refine_run_s2   <= refine_run_s1;
+      floor_run_s2    <= floor_run_s1;
+      loss_run_s2     <= loss_run_s1;
     end
   end
 
@@ -315,6 +329,8 @@ module pg_lock_monitor
   logic [STEP_COUNT_W-1:0] step_count_inc_s3;
   logic [RESEED_WINDOWS_W-1:0] false_run_s3;
   logic [REFINE_WINDOWS_W-1:0] refine_run_s3;
+  logic [FLOOR_WINDOWS_W-1:0] floor_run_s3;
+  logic [LOSS_WINDOWS_W-1:0] loss_run_s3;
   logic step_below_last_s3;
   logic [STEP_EXPONENT_W-1:0] step_exponent_s3;
   logic [SCHEDULE_LENGTH_W-1:0] step_base_s3;
@@ -324,10 +340,14 @@ module pg_lock_monitor
       step_counted_s3    <= 1'b0;
       step_below_last_s3 <= 1'b0;
       refine_run_s3      <= '0;
+      floor_run_s3       <= '0;
+      loss_run_s3        <= '0;
     end else if (valid_s2) begin
       step_counted_s3    <= step_counted_s2;
       step_below_last_s3 <= freq_step_s2 < schedule_steps_s2;
       refine_run_s3      <= refine_run_s2;
+      floor_run_s3       <= floor_run_s2;
+      loss_run_s3        <= loss_run_s2;
     end
   end
 
@@ -385,6 +405,7 @@ module pg_lock_monitor
   logic [LOCK_SUM_W-1:0] timing_magnitude_s4;
   logic [SUMS-1:0][THRESHOLD_W-1:0] threshold_s4;
   logic [THRESHOLD_W-1:0] false_low_s4;
+  logic [THRESHOLD_W-1:0] ref_floor_s4;
   logic [RESEED_WINDOWS_W-1:0] reseed_windows_s4;
   logic step_counted_s4;
   logic [SCHEDULE_STEP_W-1:0] freq_step_s4;
@@ -393,6 +414,10 @@ module pg_lock_monitor
   logic [RESEED_WINDOWS_W-1:0] false_run_s4;
   logic [REFINE_WINDOWS_W-1:0] refine_run_s4;
   logic refine_limit_s4;
+  logic [FLOOR_WINDOWS_W-1:0] floor_run_s4;
+  logic floor_limit_s4;
+  logic [LOSS_WINDOWS_W-1:0] loss_run_s4;
+  logic loss_limit_s4;
   logic step_below_last_s4;
   logic [STEP_COUNT_W-1:0] step_length_s4;
   logic probe_running_s4;
@@ -413,6 +438,7 @@ module pg_lock_monitor
       threshold_s4[SUM_PHASE] <= magnitude_cfg.phase_threshold;
       threshold_s4[SUM_MONITOR] <= magnitude_cfg.false_high;
       false_low_s4 <= magnitude_cfg.false_low;
+      ref_floor_s4 <= magnitude_cfg.ref_floor;
       reseed_windows_s4 <= magnitude_cfg.reseed_windows;
       probe_running_s4 <= probe_running_s3;
       probe_done_s4 <= probe_done_s3;
@@ -426,11 +452,18 @@ module pg_lock_monitor
     end
   end
 
-  // refinement limit, none for a limit of zero
+  // run limits, no refinement or floor limit for a field of zero and a
+  // loss run of zero read as one
   logic refine_limit_s3;
+  logic floor_limit_s3;
+  logic loss_limit_s3;
 
   assign refine_limit_s3 = (magnitude_cfg.refine_windows != '0)
       && (refine_run_s3 >= magnitude_cfg.refine_windows - 1'b1);
+  assign floor_limit_s3 = (magnitude_cfg.floor_windows != '0)
+      && (floor_run_s3 >= magnitude_cfg.floor_windows - 1'b1);
+  assign loss_limit_s3 = (magnitude_cfg.loss_windows == '0)
+      || (loss_run_s3 >= magnitude_cfg.loss_windows - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,11 +471,19 @@ module pg_lock_monitor
       step_below_last_s4 <= 1'b0;
       refine_run_s4      <= '0;
       refine_limit_s4    <= 1'b0;
+      floor_run_s4       <= '0;
+      floor_limit_s4     <= 1'b0;
+      loss_run_s4        <= '0;
+      loss_limit_s4      <= 1'b0;
     end else if (valid_s3) begin
       step_counted_s4    <= step_counted_s3;
       step_below_last_s4 <= step_below_last_s3;
       refine_run_s4      <= refine_run_s3;
       refine_limit_s4    <= refine_limit_s3;
+      floor_run_s4       <= floor_run_s3;
+      floor_limit_s4     <= floor_limit_s3;
+      loss_run_s4        <= loss_run_s3;
+      loss_limit_s4      <= loss_limit_s3;
     end
   end
 
@@ -459,15 +500,18 @@ module pg_lock_monitor
   // only the timing threshold is unsigned and meets a magnitude
   logic [SUMS-1:0] below_s4;
   logic above_low_s4;
+  logic below_floor_s4;
   window_sum_t reference_threshold_s4;
   window_sum_t phase_threshold_s4;
   window_sum_t false_high_s4;
   window_sum_t false_low_wide_s4;
+  window_sum_t ref_floor_wide_s4;
 
   assign reference_threshold_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_REFERENCE]));
   assign phase_threshold_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_PHASE]));
   assign false_high_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_MONITOR]));
   assign false_low_wide_s4 = LOCK_SUM_W'($signed(false_low_s4));
+  assign ref_floor_wide_s4 = LOCK_SUM_W'($signed(ref_floor_s4));
 
   always_comb begin
     below_s4[SUM_REFERENCE] = window_sum_s4[SUM_REFERENCE] < reference_threshold_s4;
@@ -475,6 +519,7 @@ module pg_lock_monitor
     below_s4[SUM_PHASE] = window_sum_s4[SUM_PHASE] < phase_threshold_s4;
     below_s4[SUM_MONITOR] = window_sum_s4[SUM_MONITOR] < false_high_s4;
     above_low_s4 = window_sum_s4[SUM_MONITOR] > false_low_wide_s4;
+    below_floor_s4 = window_sum_s4[SUM_REFERENCE] <= ref_floor_wide_s4;
   end
 
   // threshold compares
@@ -486,6 +531,7 @@ module pg_lock_monitor
   window_sum_t [SUMS-1:0] window_sum_s5;
   logic [SUMS-1:0] below_s5;
   logic above_low_s5;
+  logic below_floor_s5;
   logic [RESEED_WINDOWS_W-1:0] reseed_windows_s5;
   logic step_counted_s5;
   logic [SCHEDULE_STEP_W-1:0] freq_step_s5;
@@ -494,6 +540,10 @@ module pg_lock_monitor
   logic [RESEED_WINDOWS_W-1:0] false_run_s5;
   logic [REFINE_WINDOWS_W-1:0] refine_run_s5;
   logic refine_limit_s5;
+  logic [FLOOR_WINDOWS_W-1:0] floor_run_s5;
+  logic floor_limit_s5;
+  logic [LOSS_WINDOWS_W-1:0] loss_run_s5;
+  logic loss_limit_s5;
   logic step_below_last_s5;
   logic step_full_s5;
   logic step_done_s5;
@@ -516,6 +566,7 @@ module pg_lock_monitor
       probe_sum_s5     <= probe_sum_s4;
       below_s5         <= below_s4;
       above_low_s5     <= above_low_s4;
+      below_floor_s5   <= below_floor_s4;
     end
   end
 
@@ -528,6 +579,10 @@ module pg_lock_monitor
       step_done_s5       <= 1'b0;
       refine_run_s5      <= '0;
       refine_limit_s5    <= 1'b0;
+      floor_run_s5       <= '0;
+      floor_limit_s5     <= 1'b0;
+      loss_run_s5        <= '0;
+      loss_limit_s5      <= 1'b0;
     end else if (valid_s4) begin
       step_counted_s5    <= step_counted_s4;
       step_below_last_s5 <= step_below_last_s4;
@@ -535,6 +590,10 @@ module pg_lock_monitor
       step_done_s5       <= step_count_inc_s4 >= step_length_s4;
       refine_run_s5      <= refine_run_s4;
       refine_limit_s5    <= refine_limit_s4;
+      floor_run_s5       <= floor_run_s4;
+      floor_limit_s5     <= floor_limit_s4;
+      loss_run_s5        <= loss_run_s4;
+      loss_limit_s5      <= loss_limit_s4;
     end
   end
 
@@ -594,6 +653,13 @@ module pg_lock_monitor
   assign reseed_run_s5 = (reseed_windows_s5 == '0) ? RESEED_WINDOWS_W'(1) : reseed_windows_s5;
   assign false_run_full_s5 = false_run_inc_s5 >= (RESEED_WINDOWS_W + 1)'(reseed_run_s5);
 
+  // floor re-seed in states 3 and 1, loss run in tracking
+  logic floor_reseed_s5;
+  logic window_bad_s5;
+
+  assign floor_reseed_s5 = below_floor_s5 && floor_limit_s5;
+  assign window_bad_s5   = !freq_good_s5 || !timing_good_s5 || !phase_good_s5;
+
   // state 0 never re-seeds
   always_comb begin
     lock_state_next_s5 = lock_state_s5;
@@ -615,11 +681,16 @@ module pg_lock_monitor
             reseed_s5 = 1'b1;
           end else if (freq_good_s5) begin
             lock_state_next_s5 = LOCK_SYNC_ACQ;
+          end else if (floor_reseed_s5) begin
+            reseed_s5 = 1'b1;
           end
         end
         LOCK_SYNC_ACQ: begin
           if (false_lock_s5) begin
             reseed_s5 = 1'b1;
+          end else if (floor_reseed_s5) begin
+            reseed_s5          = 1'b1;
+            lock_state_next_s5 = LOCK_FREQ_FINE;
           end else if (!freq_good_s5) begin
             lock_state_next_s5 = LOCK_FREQ_ACQ;
           end else if (timing_good_s5 && phase_good_s5) begin
@@ -637,10 +708,10 @@ module pg_lock_monitor
             reseed_s5          = 1'b1;
             loss_event_s5      = 1'b1;
             lock_state_next_s5 = LOCK_SYNC_ACQ;
-          end else if (!freq_good_s5) begin
+          end else if (!freq_good_s5 && loss_limit_s5) begin
             loss_event_s5      = 1'b1;
             lock_state_next_s5 = LOCK_FREQ_ACQ;
-          end else if (!timing_good_s5 || !phase_good_s5) begin
+          end else if (window_bad_s5 && loss_limit_s5) begin
             loss_event_s5      = 1'b1;
             lock_state_next_s5 = LOCK_SYNC_ACQ;
           end
@@ -649,13 +720,15 @@ module pg_lock_monitor
     end
   end
 
-  // schedule restart, false-lock run and refinement run
+  // schedule restart and runs
   logic [SCHEDULE_STEP_W-1:0] freq_step_next_s5;
   logic [STEP_COUNT_W-1:0] step_count_next_s5;
   logic [RESEED_WINDOWS_W-1:0] false_run_next_s5;
   logic refining_s5;
   logic refining_next_s5;
   logic [REFINE_WINDOWS_W-1:0] refine_run_next_s5;
+  logic [FLOOR_WINDOWS_W-1:0] floor_run_next_s5;
+  logic [LOSS_WINDOWS_W-1:0] loss_run_next_s5;
 
   assign refining_s5 = (lock_state_s5 == LOCK_FREQ_FINE) || (lock_state_s5 == LOCK_SYNC_ACQ);
   assign refining_next_s5 = (lock_state_next_s5 == LOCK_FREQ_FINE)
@@ -688,6 +761,31 @@ module pg_lock_monitor
         refine_run_next_s5 = refine_run_s5 + 1'b1;
       end
     end
+
+    floor_run_next_s5 = floor_run_s5;
+    if (judge_s5) begin
+      if (!refining_s5 || !refining_next_s5 || reseed_s5) begin
+        floor_run_next_s5 = '0;
+      end else if (below_floor_s5) begin
+        if (floor_run_s5 != '1) begin
+          floor_run_next_s5 = floor_run_s5 + 1'b1;
+        end
+      end else if (floor_run_s5 != '0) begin
+        floor_run_next_s5 = floor_run_s5 - 1'b1;
+      end
+    end
+
+    // a bad window that stays in tracking leaves the run below its limit
+    loss_run_next_s5 = loss_run_s5;
+    if (judge_s5) begin
+      if ((lock_state_s5 != LOCK_TRACK) || (lock_state_next_s5 != LOCK_TRACK)) begin
+        loss_run_next_s5 = '0;
+      end else if (window_bad_s5) begin
+        loss_run_next_s5 = loss_run_s5 + 1'b1;
+      end else if (loss_run_s5 != '0) begin
+        loss_run_next_s5 = loss_run_s5 - 1'b1;
+      end
+    end
   end
 
   channel_index_t channel_s6;
@@ -706,6 +804,8 @@ module pg_lock_monitor
   logic [STEP_COUNT_W-1:0] step_count_s6;
   logic [RESEED_WINDOWS_W-1:0] false_run_s6;
   logic [REFINE_WINDOWS_W-1:0] refine_run_s6;
+  logic [FLOOR_WINDOWS_W-1:0] floor_run_s6;
+  logic [LOSS_WINDOWS_W-1:0] loss_run_s6;
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
@@ -718,8 +818,12 @@ module pg_lock_monitor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refine_run_s6 <= '0;
+      floor_run_s6  <= '0;
+      loss_run_s6   <= '0;
     end else if (valid_s5) begin
       refine_run_s6 <= refine_run_next_s5;
+      floor_run_s6  <= floor_run_next_s5;
+      loss_run_s6   <= loss_run_next_s5;
     end
   end
 
@@ -758,6 +862,8 @@ module pg_lock_monitor
       step_count    <= '0;
       false_run     <= '0;
       refine_run    <= '0;
+      floor_run     <= '0;
+      loss_run      <= '0;
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
         // a commit keeps the step count and holds the step within the new
@@ -777,9 +883,13 @@ module pg_lock_monitor
         if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
           false_run[c]  <= '0;
           refine_run[c] <= '0;
+          floor_run[c]  <= '0;
+          loss_run[c]   <= '0;
         end else if (valid_s6 && (channel_s6 == channel_index_t'(c))) begin
           false_run[c]  <= false_run_s6;
           refine_run[c] <= refine_run_s6;
+          floor_run[c]  <= floor_run_s6;
+          loss_run[c]   <= loss_run_s6;
         end
 
         if (commit_applied_r1[c] || loop_monitor_context_start[c]) begin
