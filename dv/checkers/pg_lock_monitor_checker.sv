@@ -187,12 +187,6 @@ module pg_lock_monitor_checker
     (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_FREQ_FINE) && refine_limit_hit_s5)
       |-> (reseed_s5 && (lock_state_next_s5 == LOCK_FREQ_ACQ)));
 
-  refinement_limit_in_sync_acquisition :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_SYNC_ACQ) && refine_limit_hit_s5
-     && !false_lock_s5 && freq_good_s5 && !(timing_good_s5 && phase_good_s5))
-      |-> (reseed_s5 && (lock_state_next_s5 == LOCK_FREQ_ACQ)));
-
   // state 3 has no other way to state 0, and state 1 none with a re-seed
   fall_back_from_refinement_only_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,6 +251,12 @@ module pg_lock_monitor_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_SYNC_ACQ) && !false_lock_s5 && floor_hit_s5)
       |-> (reseed_s5 && (lock_state_next_s5 == LOCK_FREQ_FINE) && !lock_event_s5));
+
+  refinement_limit_in_sync_acquisition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && judge_s5 && (lock_state_s5 == LOCK_SYNC_ACQ) && refine_limit_hit_s5
+     && !false_lock_s5 && !floor_hit_s5 && freq_good_s5 && !(timing_good_s5 && phase_good_s5))
+      |-> (reseed_s5 && (lock_state_next_s5 == LOCK_FREQ_ACQ)));
 
   reseed_only_on_false_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
