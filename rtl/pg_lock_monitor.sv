@@ -452,8 +452,8 @@ module pg_lock_monitor
     end
   end
 
-  // run limits, no refinement or floor limit for a field of zero and a
-  // loss run of zero read as one
+  // run limits, where a zero refinement or floor field sets none and a zero
+  // loss field reads as one
   logic refine_limit_s3;
   logic floor_limit_s3;
   logic loss_limit_s3;
