@@ -122,15 +122,23 @@ LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Conf
   const bool high = sums.monitor >= signed_threshold(REG_FALSE_HIGH);
   const bool low = sums.monitor <= signed_threshold(REG_FALSE_LOW);
   c.false_lock = (high || low) && c.timing_good;
+  c.below_floor = sums.reference <= signed_threshold(REG_REF_FLOOR);
   return c;
 }
 
-Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete, unsigned run,
-                unsigned reseed_windows, unsigned refine_run, unsigned refine_windows) {
+namespace {
+
+Judgement judge_window(unsigned state, const LockConditions &c, bool schedule_complete, const Runs &runs,
+                       unsigned reseed_windows, unsigned refine_windows, unsigned floor_windows,
+                       unsigned loss_windows) {
   Judgement j;
   j.state = state;
   const unsigned windows = reseed_windows ? reseed_windows : 1;
-  const bool at_limit = refine_windows != 0 && refine_run + 1 >= refine_windows;
+  const unsigned losses = loss_windows ? loss_windows : 1;
+  const bool at_limit = refine_windows != 0 && runs.refine + 1 >= refine_windows;
+  const bool at_floor = floor_windows != 0 && c.below_floor && runs.floor + 1 >= floor_windows;
+  const bool bad = !c.frequency_good || !c.timing_good || !c.phase_good;
+  const bool lost = runs.loss + 1 >= losses;
   switch (state) {
     case 0:
       if (schedule_complete) j.state = 3;
@@ -143,6 +151,8 @@ Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete,
         j.reseed = true;
       } else if (c.frequency_good) {
         j.state = 1;
+      } else if (at_floor) {
+        j.reseed = true;
       }
       break;
     case 1:
@@ -161,26 +171,48 @@ Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete,
       }
       break;
     case 2:
-      if (c.false_lock && run + 1 >= windows) {
+      if (c.false_lock && runs.reseed + 1 >= windows) {
         j.reseed = true;
         j.loss = true;
         j.state = 1;
-      } else if (!c.frequency_good) {
+      } else if (!c.frequency_good && lost) {
         j.loss = true;
         j.state = 0;
-      } else if (!c.timing_good || !c.phase_good) {
+      } else if (bad && lost) {
         j.loss = true;
         j.state = 1;
       }
       break;
   }
-  if (state == 2 && j.state == 2)
-    j.run = c.false_lock ? run + 1 : (run ? run - 1 : 0);
-  else
-    j.run = 0;
+
+  // runs after the window
+  const auto down = [](unsigned run) { return run ? run - 1 : 0; };
+  const bool tracking = state == 2 && j.state == 2;
+  j.run = tracking ? (c.false_lock ? runs.reseed + 1 : down(runs.reseed)) : 0;
+  j.loss_run = tracking ? (bad ? runs.loss + 1 : down(runs.loss)) : 0;
   const auto refining = [](unsigned s) { return s == 3 || s == 1; };
-  j.refine_run = refining(state) && refining(j.state) ? std::min(15u, refine_run + 1) : 0;
+  j.refine_run = refining(state) && refining(j.state) ? std::min(15u, runs.refine + 1) : 0;
+
+  // f is two bits wide, and with F = 0 it can only wrap while the row is off
+  const bool floor_kept = state == 3 && j.state == 3 && !j.reseed;
+  j.floor_run = floor_kept ? (c.below_floor ? (runs.floor + 1) & 3 : down(runs.floor)) : 0;
   return j;
+}
+
+}  // namespace
+
+Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete, unsigned run,
+                unsigned reseed_windows, unsigned refine_run, unsigned refine_windows) {
+  Runs runs;
+  runs.reseed = run;
+  runs.refine = refine_run;
+  return judge_window(state, c, schedule_complete, runs, reseed_windows, refine_windows, 0, 1);
+}
+
+Judgement judge(unsigned state, const LockConditions &c, bool schedule_complete, const Runs &runs,
+                const Config &config) {
+  return judge_window(state, c, schedule_complete, runs, config.reseed_windows(), config.refine_windows(),
+                      config.floor_windows(), config.loss_windows());
 }
 
 uint32_t scheduled_gain(uint32_t gain_register, unsigned step, unsigned step_shift) {
@@ -220,8 +252,9 @@ std::string Profile::check() const {
 uint32_t register_mask(unsigned index) {
   static const std::array<uint32_t, CONFIG_REGISTERS> mask = {
       0x0F1FFFF7u, 0x0000FFFFu, 0x0000FFFFu, 0xFFFFFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu,
-      0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x00F3FFFFu, 0xFFFFFFFFu,
-      0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u, 0xFFFFFFFFu, 0xFFFF0337u};
+      0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x03FFFFFFu, 0xFFFFFFFFu,
+      0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u, 0xFFFFFFFFu, 0xFFFF0337u,
+      0xFFFFFFFFu};
   return index < CONFIG_REGISTERS ? mask[index] : 0;
 }
 
@@ -236,6 +269,7 @@ uint32_t register_reset(unsigned index) {
     case REG_FALSE_HIGH:
       return 0x7FFFFFFFu;
     case REG_FALSE_LOW:
+    case REG_REF_FLOOR:
       return 0x80000000u;
     default:
       return 0;
@@ -523,9 +557,8 @@ bool ChannelModel::monitor(const Errors &errors, bool valid, JobTrace &job_trace
   job_trace.conditions = lock_conditions(coherent_, sums_, config_);
   sums_ = WindowSums{};
   window_count_ = 0;
-  const Judgement result =
-      judge(lock_, job_trace.conditions, schedule_complete(), false_run_, config_.reseed_windows(), refine_run_,
-            config_.refine_windows());
+  const Runs runs{false_run_, refine_run_, floor_run_, loss_run_};
+  const Judgement result = judge(lock_, job_trace.conditions, schedule_complete(), runs, config_);
   if (result.state == 0 && lock_ != 0) {
     step_index_ = 0;
     step_count_ = 0;
@@ -533,6 +566,8 @@ bool ChannelModel::monitor(const Errors &errors, bool valid, JobTrace &job_trace
   lock_ = result.state;
   false_run_ = result.run;
   refine_run_ = result.refine_run;
+  floor_run_ = result.floor_run;
+  loss_run_ = result.loss_run;
   locks_ += result.lock;
   losses_ += result.loss;
   if (result.reseed) {
@@ -625,6 +660,8 @@ void ChannelModel::commit(const Config &config) {
   step_index_ = std::min(step_index_, config_.freq_steps());
   false_run_ = 0;
   refine_run_ = 0;
+  floor_run_ = 0;
+  loss_run_ = 0;
   if (config_.probe_enable()) start_probe();
 }
 
@@ -688,6 +725,8 @@ bool ChannelModel::step() {
   const uint64_t count = step_count_;
   const unsigned run = false_run_;
   const unsigned refine = refine_run_;
+  const unsigned floor = floor_run_;
+  const unsigned loss = loss_run_;
   const bool probing = probe_running_;
   const bool reseed = monitor(errors, valid, job_trace);
   const LoopOutputs out = loops(lock, step, errors, valid, reseed);
@@ -706,6 +745,8 @@ bool ChannelModel::step() {
   job_trace.step_count = count;
   job_trace.false_run = run;
   job_trace.refine_run = refine;
+  job_trace.floor_run = floor;
+  job_trace.loss_run = loss;
   job_trace.reseed = reseed;
   job_trace.loop = out;
   if (trace_on_) trace_.push_back(job_trace);

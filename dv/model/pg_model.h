@@ -71,6 +71,7 @@ enum Register : unsigned {
   REG_PROBE,
   REG_FALSE_LOW,
   REG_FREQ_SCHEDULE,
+  REG_REF_FLOOR,
   CONFIG_REGISTERS
 };
 
@@ -103,6 +104,10 @@ struct Config {
   unsigned reseed_windows() const { return (reg[REG_LOCK_WINDOW] >> 16) & 3; }
   unsigned reseed_run_length() const { return reseed_windows() ? reseed_windows() : 1; }
   unsigned refine_windows() const { return (reg[REG_LOCK_WINDOW] >> 20) & 15; }
+  unsigned floor_windows() const { return (reg[REG_LOCK_WINDOW] >> 18) & 3; }
+  unsigned loss_windows() const { return (reg[REG_LOCK_WINDOW] >> 24) & 3; }
+  unsigned loss_run_length() const { return loss_windows() ? loss_windows() : 1; }
+  int32_t ref_floor() const { return int32_t(reg[REG_REF_FLOOR]); }
   int32_t false_high() const { return int32_t(reg[REG_FALSE_HIGH]); }
   int32_t false_low() const { return int32_t(reg[REG_FALSE_LOW]); }
   uint32_t reseed_jump() const { return reg[REG_RESEED_JUMP] & 0x7FFFF; }
@@ -162,6 +167,15 @@ struct LockConditions {
   bool phase_good = false;
   bool timing_good = false;
   bool false_lock = false;
+  bool below_floor = false;
+};
+
+// rows that count a run take it as it was before the window
+struct Runs {
+  unsigned reseed = 0;
+  unsigned refine = 0;
+  unsigned floor = 0;
+  unsigned loss = 0;
 };
 
 struct Judgement {
@@ -171,6 +185,8 @@ struct Judgement {
   bool reseed = false;
   unsigned run = 0;
   unsigned refine_run = 0;
+  unsigned floor_run = 0;
+  unsigned loss_run = 0;
 };
 
 int64_t reference_coherence(const Cplx &reference, int64_t yi, int64_t yq, unsigned weight);
@@ -180,6 +196,9 @@ LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Conf
 // reseed_windows is the field as written, so zero counts as one, and refine_windows 0 sets no limit
 Judgement judge(unsigned state, const LockConditions &conditions, bool schedule_complete = true, unsigned run = 0,
                 unsigned reseed_windows = 1, unsigned refine_run = 0, unsigned refine_windows = 0);
+// every run and field of the lock window, floor_windows 0 turns the floor row off and loss_windows 0 counts as one
+Judgement judge(unsigned state, const LockConditions &conditions, bool schedule_complete, const Runs &runs,
+                const Config &config);
 // acquisition frequency gain with the shift of schedule step k
 uint32_t scheduled_gain(uint32_t gain_register, unsigned step, unsigned step_shift);
 
@@ -206,6 +225,8 @@ struct JobTrace {
   uint64_t step_count = 0;
   unsigned false_run = 0;
   unsigned refine_run = 0;
+  unsigned floor_run = 0;
+  unsigned loss_run = 0;
   bool judged = false;
   WindowSums window{};
   LockConditions conditions{};
@@ -243,6 +264,8 @@ class ChannelModel {
   bool schedule_complete() const;
   unsigned false_run() const { return false_run_; }
   unsigned refine_run() const { return refine_run_; }
+  unsigned floor_run() const { return floor_run_; }
+  unsigned loss_run() const { return loss_run_; }
   uint64_t slips() const { return slips_; }
   uint64_t locks() const { return locks_; }
   uint64_t losses() const { return losses_; }
@@ -315,6 +338,8 @@ class ChannelModel {
   uint64_t step_count_ = 0;
   unsigned false_run_ = 0;
   unsigned refine_run_ = 0;
+  unsigned floor_run_ = 0;
+  unsigned loss_run_ = 0;
 
   uint32_t nu_;
   uint32_t theta_ = 0;

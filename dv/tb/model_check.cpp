@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
@@ -792,7 +793,7 @@ void check_probe_freeze() {
 void check_new_fields() {
   Config config;
   config.write(0x30, 0xFFFFFFFFu);
-  expect("lock window mask", config.reg[REG_LOCK_WINDOW], 0x00F3FFFF);
+  expect("lock window mask", config.reg[REG_LOCK_WINDOW], 0x03FFFFFF);
   expect("reseed windows field", config.reseed_windows(), 3);
   expect("window beside the field", config.lock_window(), 0xFFFF);
   config.write(0x30, 64);
@@ -1368,7 +1369,7 @@ void check_refine_run() {
   // field and read-back
   Config field;
   field.write(REG_LOCK_WINDOW * 4, 0xFFFFFFFFu);
-  expect("LOCK_WINDOW reads back bits 23:20 and 17:0", field.reg[REG_LOCK_WINDOW], 0x00F3FFFF);
+  expect("LOCK_WINDOW reads back bits 25:0", field.reg[REG_LOCK_WINDOW], 0x03FFFFFF);
   expect("refine_windows field", field.refine_windows(), 15);
   field.write(REG_LOCK_WINDOW * 4, 64 | (2u << 16) | (9u << 20));
   expect("refine_windows 9", field.refine_windows(), 9);
@@ -1513,6 +1514,573 @@ void check_random_run(bool coherent) {
   expect_true(name + " spread bound", !model.spread_violation());
 }
 
+// the table as it stood before the floor and loss runs, for F = 0 and B = 1
+Judgement table_without_runs(unsigned state, const LockConditions &c, unsigned run, unsigned reseed_windows,
+                             unsigned refine_run, unsigned refine_windows) {
+  Judgement j;
+  j.state = state;
+  const bool at_limit = refine_windows != 0 && refine_run + 1 >= refine_windows;
+  if (state == 0) {
+    j.state = 3;
+  } else if (state == 3) {
+    if (at_limit) {
+      j.reseed = true;
+      j.state = 0;
+    } else if (c.false_lock) {
+      j.reseed = true;
+    } else if (c.frequency_good) {
+      j.state = 1;
+    }
+  } else if (state == 1) {
+    if (c.false_lock) {
+      j.reseed = true;
+    } else if (!c.frequency_good) {
+      j.state = 0;
+    } else if (c.timing_good && c.phase_good) {
+      j.state = 2;
+      j.lock = true;
+    } else if (at_limit) {
+      j.reseed = true;
+      j.state = 0;
+    } else if (!c.phase_good) {
+      j.state = 3;
+    }
+  } else if (c.false_lock && run + 1 >= std::max(1u, reseed_windows)) {
+    j.reseed = j.loss = true;
+    j.state = 1;
+  } else if (!c.frequency_good) {
+    j.loss = true;
+    j.state = 0;
+  } else if (!c.timing_good || !c.phase_good) {
+    j.loss = true;
+    j.state = 1;
+  }
+  j.run = state == 2 && j.state == 2 ? (c.false_lock ? run + 1 : (run ? run - 1 : 0)) : 0;
+  const bool refining = (state == 3 || state == 1) && (j.state == 3 || j.state == 1);
+  j.refine_run = refining ? std::min(15u, refine_run + 1) : 0;
+  return j;
+}
+
+LockConditions conditions_of(unsigned bits) {
+  LockConditions c;
+  c.frequency_good = bits & 1;
+  c.phase_good = bits & 2;
+  c.timing_good = bits & 4;
+  c.false_lock = bits & 8;
+  c.below_floor = bits & 16;
+  return c;
+}
+
+Config lock_fields(unsigned reseed, unsigned floor, unsigned refine, unsigned loss) {
+  Config config;
+  config.write(REG_LOCK_WINDOW * 4, 16 | (reseed << 16) | (floor << 18) | (refine << 20) | (loss << 24));
+  return config;
+}
+
+void check_lock_rule_fields() {
+  const Config reset;
+  expect("REF_FLOOR at 0x54", REG_REF_FLOOR * 4, 0x54);
+  expect("REF_FLOOR reset", reset.reg[REG_REF_FLOOR], 0x80000000u);
+  expect("REF_FLOOR reset signed", reset.ref_floor(), -(int64_t(1) << 31));
+  expect("REF_FLOOR mask", register_mask(REG_REF_FLOOR), 0xFFFFFFFFu);
+  expect("reset floor_windows", reset.floor_windows(), 0);
+  expect("reset loss_windows", reset.loss_windows(), 0);
+  expect("reset loss run length", reset.loss_run_length(), 1);
+
+  Config config;
+  config.write(0x30, 0xFFFFFFFFu);
+  expect("floor_windows field", config.floor_windows(), 3);
+  expect("loss_windows field", config.loss_windows(), 3);
+  config.write(0x30, 64 | (1u << 18) | (2u << 24));
+  expect("floor_windows 1", config.floor_windows(), 1);
+  expect("loss_windows 2", config.loss_windows(), 2);
+  expect("reseed_windows beside floor_windows", config.reseed_windows(), 0);
+  expect("refine_windows beside loss_windows", config.refine_windows(), 0);
+  config.write(0x30, 64 | (2u << 18) | (3u << 16) | (15u << 20) | (1u << 24));
+  expect("floor_windows between fields", config.floor_windows(), 2);
+  expect("reseed_windows below", config.reseed_windows(), 3);
+  expect("refine_windows above", config.refine_windows(), 15);
+  expect("loss_windows 1", config.loss_windows(), 1);
+  config.write(0x30, 0xFC000000u | 64);
+  expect("bits 31:26 dropped", config.reg[REG_LOCK_WINDOW], 64);
+  config.write(0x54, 0xFFFFFFFFu);
+  expect("REF_FLOOR all ones", config.ref_floor(), -1);
+  config.write(0x54, 0x7FFFFFFFu);
+  expect("REF_FLOOR largest", config.ref_floor(), 0x7FFFFFFF);
+  Config changed = basic_config();
+  changed.reg[REG_REF_FLOOR] = 5;
+  changed.reg[REG_LOCK_WINDOW] |= (3u << 18) | (3u << 24);
+  expect("floor and loss fields keep the context", changed.starts_context(basic_config()), 0);
+
+  // below floor, signed and sign-extended to 40 bits
+  const int64_t top = (int64_t(1) << 39) - 1;
+  const int64_t bottom = -(int64_t(1) << 39);
+  Config floor = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  auto below = [&](int64_t reference) { return lock_conditions(true, WindowSums{reference, 0, 0, 0}, floor).below_floor; };
+  floor.reg[REG_REF_FLOOR] = 1000;
+  expect("floor at the sum", below(1000), 1);
+  expect("floor below the sum", below(1001), 0);
+  expect("negative sum below a positive floor", below(-5), 1);
+  floor.reg[REG_REF_FLOOR] = uint32_t(-100);
+  expect("negative floor at the sum", below(-100), 1);
+  expect("negative floor above the sum", below(-99), 0);
+  expect("zero above a negative floor", below(0), 0);
+  floor.reg[REG_REF_FLOOR] = 0x80000000u;
+  expect("reset floor at -2^31", below(-(int64_t(1) << 31)), 1);
+  expect("reset floor above -2^31", below(-(int64_t(1) << 31) + 1), 0);
+  expect("reset floor at the lowest sum", below(bottom), 1);
+  expect("reset floor and zero", below(0), 0);
+  floor.reg[REG_REF_FLOOR] = 0x7FFFFFFFu;
+  expect("largest floor at 2^31 - 1", below(0x7FFFFFFF), 1);
+  expect("largest floor beyond 32 bits", below(int64_t(0x80000000)), 0);
+  expect("largest floor and the top sum", below(top), 0);
+  floor.reg[REG_REF_FLOOR] = 0xFFFFFFFFu;
+  expect("all-ones floor is minus one", below(-1), 1);
+  expect("all-ones floor and zero", below(0), 0);
+  expect("noncoherent floor", lock_conditions(false, WindowSums{-1, 0, 0, 0}, floor).below_floor, 1);
+}
+
+// F = 0 with B = 0 or 1 gives the old table for every condition and run
+void check_old_table() {
+  bool same = true;
+  unsigned compared = 0;
+  for (unsigned loss : {0u, 1u})
+    for (unsigned reseed = 0; reseed < 4; ++reseed)
+      for (unsigned refine = 0; refine < 16; ++refine) {
+        const Config config = lock_fields(reseed, 0, refine, loss);
+        for (unsigned state = 0; state < 4; ++state)
+          for (unsigned bits = 0; bits < 32; ++bits)
+            for (unsigned run = 0; run < 3; ++run)
+              for (unsigned q = 0; q < 16; ++q) {
+                const LockConditions c = conditions_of(bits);
+                const Runs runs{run, q, 0, 0};
+                const Judgement seen = judge(state, c, true, runs, config);
+                const Judgement old = table_without_runs(state, c, run, reseed, q, refine);
+                same &= seen.state == old.state && seen.lock == old.lock && seen.loss == old.loss &&
+                        seen.reseed == old.reseed && seen.run == old.run && seen.refine_run == old.refine_run &&
+                        seen.loss_run == 0;
+                ++compared;
+              }
+      }
+  expect_true("F 0 and B 1 give the old table in " + std::to_string(compared) + " judgements", same);
+}
+
+void check_floor_rows() {
+  LockConditions low;
+  low.timing_good = low.phase_good = true;
+  low.below_floor = true;
+  LockConditions high = low;
+  high.below_floor = false;
+
+  // run limits for F from 0 to 3
+  for (unsigned floor = 0; floor < 4; ++floor) {
+    const std::string name = "F " + std::to_string(floor);
+    for (unsigned f = 0; f < 3; ++f) {
+      const Judgement j = judge(3, low, true, Runs{0, 0, f, 0}, lock_fields(0, floor, 0, 0));
+      const bool reseed = floor != 0 && f + 1 >= floor;
+      const std::string at = name + " f " + std::to_string(f);
+      expect(at + " re-seed", j.reseed, reseed);
+      expect(at + " stays in state 3", j.state, 3);
+      expect(at + " no loss", j.loss, 0);
+      expect(at + " f after", j.floor_run, reseed ? 0 : f + 1);
+      expect(at + " q counts on", j.refine_run, 1);
+    }
+  }
+  expect("F 0 f wraps at 3", judge(3, low, true, Runs{0, 0, 3, 0}, lock_fields(0, 0, 0, 0)).floor_run, 0);
+  expect("F 3 re-seeds at f 2", judge(3, low, true, Runs{0, 0, 2, 0}, lock_fields(0, 3, 0, 0)).reseed, 1);
+  expect("F 3 holds at f 1", judge(3, low, true, Runs{0, 0, 1, 0}, lock_fields(0, 3, 0, 0)).reseed, 0);
+
+  // down counting
+  for (unsigned f = 0; f < 4; ++f) {
+    const Judgement j = judge(3, high, true, Runs{0, 0, f, 0}, lock_fields(0, 3, 0, 0));
+    expect("window above the floor at f " + std::to_string(f), j.floor_run, f ? f - 1 : 0);
+    expect("window above the floor keeps state 3 at f " + std::to_string(f), j.state, 3);
+    expect("window above the floor no re-seed at f " + std::to_string(f), j.reseed, 0);
+  }
+
+  // alternating windows never reach F 2
+  unsigned f = 0;
+  bool reseeded = false;
+  for (unsigned w = 0; w < 12; ++w) {
+    const Judgement j = judge(3, w % 2 ? high : low, true, Runs{0, 0, f, 0}, lock_fields(0, 2, 0, 0));
+    reseeded |= j.reseed;
+    f = j.floor_run;
+  }
+  expect("alternating windows hold F 2 off", reseeded, 0);
+  expect("alternating windows end at f 0", f, 0);
+  const LockConditions pattern[] = {low, low, high, low, low};
+  f = 0;
+  unsigned reseeds = 0;
+  for (const LockConditions &c : pattern) {
+    const Judgement j = judge(3, c, true, Runs{0, 0, f, 0}, lock_fields(0, 3, 0, 0));
+    reseeds += j.reseed;
+    f = j.floor_run;
+  }
+  expect("two below, one above and two below reach F 3 once", reseeds, 1);
+
+  // neighbours in state 3: limit, false lock and frequency good come first
+  LockConditions falsely = low;
+  falsely.false_lock = true;
+  Judgement j = judge(3, falsely, true, Runs{0, 0, 2, 0}, lock_fields(0, 3, 0, 0));
+  expect("false lock before the floor re-seeds", j.reseed, 1);
+  expect("false lock before the floor state", j.state, 3);
+  expect("false lock clears f", j.floor_run, 0);
+  j = judge(3, falsely, true, Runs{0, 0, 0, 0}, lock_fields(0, 3, 0, 0));
+  expect("false lock with f short of F re-seeds", j.reseed, 1);
+  expect("false lock with f short of F clears f", j.floor_run, 0);
+  LockConditions good = low;
+  good.frequency_good = true;
+  j = judge(3, good, true, Runs{0, 0, 2, 0}, lock_fields(0, 3, 0, 0));
+  expect("frequency good before the floor state", j.state, 1);
+  expect("frequency good before the floor no re-seed", j.reseed, 0);
+  expect("frequency good clears f", j.floor_run, 0);
+  j = judge(3, low, true, Runs{0, 3, 2, 0}, lock_fields(0, 3, 4, 0));
+  expect("refinement limit before the floor state", j.state, 0);
+  expect("refinement limit before the floor re-seeds", j.reseed, 1);
+  expect("refinement limit clears f", j.floor_run, 0);
+  j = judge(3, low, true, Runs{0, 2, 2, 0}, lock_fields(0, 3, 4, 0));
+  expect("floor one window short of the limit", j.state, 3);
+  expect("floor one window short of the limit re-seeds", j.reseed, 1);
+  expect("floor re-seed counts q", j.refine_run, 3);
+  j = judge(3, good, true, Runs{0, 0, 0, 0}, lock_fields(0, 1, 0, 0));
+  expect("F 1 frequency good still leaves", j.state, 1);
+
+  // the floor applies in state 3 only
+  for (unsigned state : {0u, 1u, 2u}) {
+    LockConditions c = low;
+    c.frequency_good = state != 1;
+    const Judgement other = judge(state, c, true, Runs{0, 0, 2, 0}, lock_fields(0, 1, 0, 0));
+    const std::string name = "state " + std::to_string(state);
+    expect(name + " ignores the floor", other.reseed, 0);
+    expect(name + " clears f", other.floor_run, 0);
+  }
+  LockConditions weak = low;
+  weak.frequency_good = true;
+  weak.timing_good = false;
+  j = judge(1, weak, true, Runs{0, 0, 0, 0}, lock_fields(0, 1, 0, 0));
+  expect("state 1 below the floor waits", j.state, 1);
+  expect("state 1 below the floor no re-seed", j.reseed, 0);
+}
+
+void check_loss_rows() {
+  LockConditions clean;
+  clean.frequency_good = clean.timing_good = clean.phase_good = true;
+  LockConditions deaf = clean;
+  deaf.frequency_good = false;
+  LockConditions untimed = clean;
+  untimed.timing_good = false;
+  LockConditions unphased = clean;
+  unphased.phase_good = false;
+
+  // run limits for B from 0 to 3, with each kind of bad window
+  struct Kind {
+    const char *name;
+    LockConditions c;
+    unsigned state;
+  };
+  const Kind kinds[] = {{"frequency bad", deaf, 0}, {"timing bad", untimed, 1}, {"phase bad", unphased, 1}};
+  for (unsigned loss = 0; loss < 4; ++loss) {
+    const unsigned length = loss ? loss : 1;
+    for (const Kind &kind : kinds)
+      for (unsigned b = 0; b < 3; ++b) {
+        const Judgement j = judge(2, kind.c, true, Runs{0, 0, 0, b}, lock_fields(0, 0, 0, loss));
+        const bool lost = b + 1 >= length;
+        const std::string at = "B " + std::to_string(loss) + " " + kind.name + " b " + std::to_string(b);
+        expect(at + " loss", j.loss, lost);
+        expect(at + " state", j.state, lost ? kind.state : 2);
+        expect(at + " no re-seed", j.reseed, 0);
+        expect(at + " b after", j.loss_run, lost ? 0 : b + 1);
+      }
+    for (unsigned b = 0; b < 3; ++b) {
+      const Judgement j = judge(2, clean, true, Runs{0, 0, 0, b}, lock_fields(0, 0, 0, loss));
+      const std::string at = "B " + std::to_string(loss) + " good window b " + std::to_string(b);
+      expect(at + " holds", j.state, 2);
+      expect(at + " counts down", j.loss_run, b ? b - 1 : 0);
+    }
+  }
+  LockConditions noncoherent_bad = clean;
+  noncoherent_bad.timing_good = false;
+  expect("B 3 timing bad counts in tracking", judge(2, noncoherent_bad, true, Runs{0, 0, 0, 1}, lock_fields(0, 0, 0, 3)).loss_run, 2);
+
+  // the window that completes the run chooses the state
+  Judgement j = judge(2, deaf, true, Runs{0, 0, 0, 1}, lock_fields(0, 0, 0, 2));
+  expect("phase-bad run ended by frequency bad goes to state 0", j.state, 0);
+  j = judge(2, unphased, true, Runs{0, 0, 0, 1}, lock_fields(0, 0, 0, 2));
+  expect("frequency-bad run ended by phase bad goes to state 1", j.state, 1);
+  j = judge(2, untimed, true, Runs{0, 0, 0, 2}, lock_fields(0, 0, 0, 3));
+  expect("run ended by timing bad goes to state 1", j.state, 1);
+  LockConditions all_bad;
+  j = judge(2, all_bad, true, Runs{0, 0, 0, 2}, lock_fields(0, 0, 0, 3));
+  expect("run ended by a window bad in every way goes to state 0", j.state, 0);
+  expect("run ended by a window bad in every way loss", j.loss, 1);
+
+  // sequences of windows in tracking
+  struct Walk {
+    const char *name;
+    unsigned loss;
+    std::vector<LockConditions> windows;
+    unsigned end;
+    unsigned lost_at;
+  };
+  const Walk walks[] = {
+      {"B 2 bad, good, bad, bad", 2, {unphased, clean, unphased, deaf}, 0, 3},
+      {"B 3 bad, bad, good, bad, bad", 3, {deaf, untimed, clean, unphased, unphased}, 1, 4},
+      {"B 3 alternating", 3, {deaf, clean, deaf, clean, deaf, clean}, 2, 99},
+      {"B 1 first bad window", 1, {clean, clean, untimed}, 1, 2},
+  };
+  for (const Walk &walk : walks) {
+    unsigned state = 2, b = 0, lost_at = 99;
+    for (unsigned w = 0; w < walk.windows.size() && state == 2; ++w) {
+      const Judgement step = judge(2, walk.windows[w], true, Runs{0, 0, 0, b}, lock_fields(0, 0, 0, walk.loss));
+      state = step.state;
+      b = step.loss_run;
+      if (step.loss) lost_at = w;
+    }
+    expect(std::string(walk.name) + " state", state, walk.end);
+    expect(std::string(walk.name) + " window of the loss", lost_at, walk.lost_at);
+  }
+
+  // neighbours in state 2: the false-lock row comes first and clears b
+  LockConditions falsely = unphased;
+  falsely.false_lock = true;
+  j = judge(2, falsely, true, Runs{0, 0, 0, 2}, lock_fields(0, 0, 0, 3));
+  expect("false lock before the loss run re-seeds", j.reseed, 1);
+  expect("false lock before the loss run state", j.state, 1);
+  expect("false lock before the loss run clears b", j.loss_run, 0);
+  j = judge(2, falsely, true, Runs{0, 0, 0, 0}, lock_fields(2, 0, 0, 3));
+  expect("short false-lock run and short loss run hold", j.state, 2);
+  expect("short false-lock run counts r", j.run, 1);
+  expect("short false-lock run counts b", j.loss_run, 1);
+  LockConditions clean_false = clean;
+  clean_false.false_lock = true;
+  j = judge(2, clean_false, true, Runs{1, 0, 0, 2}, lock_fields(3, 0, 0, 3));
+  expect("good false-lock window counts b down", j.loss_run, 1);
+  expect("good false-lock window counts r up", j.run, 2);
+  LockConditions deaf_false = deaf;
+  deaf_false.false_lock = true;
+  j = judge(2, deaf_false, true, Runs{0, 0, 0, 1}, lock_fields(2, 0, 0, 2));
+  expect("frequency loss beside a short false-lock run", j.state, 0);
+  expect("frequency loss beside a short false-lock run no re-seed", j.reseed, 0);
+
+  // b is zero outside tracking
+  for (unsigned state : {0u, 1u, 3u}) {
+    const Judgement other = judge(state, deaf, true, Runs{0, 0, 0, 2}, lock_fields(0, 0, 0, 3));
+    expect("state " + std::to_string(state) + " clears b", other.loss_run, 0);
+    expect("state " + std::to_string(state) + " no loss", other.loss, 0);
+  }
+  j = judge(1, clean, true, Runs{0, 0, 0, 0}, lock_fields(0, 0, 0, 3));
+  expect("lock enters tracking with b 0", j.loss_run, 0);
+  expect("lock event with B 3", j.lock, 1);
+}
+
+// constant input in state 3 that is never frequency good and always below the floor
+void check_floor_sequence() {
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  const Profile profile = two_state_profile(0, entries);
+  Config config = threshold_config(0x7FFFFFFFu, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 16;
+  config.reg[REG_REF_FLOOR] = 0x7FFFFFFFu;
+  config.reg[REG_RESEED_JUMP] = 1000;
+  for (unsigned floor = 0; floor < 4; ++floor) {
+    Config run = config;
+    run.reg[REG_LOCK_WINDOW] |= floor << 18;
+    ChannelModel model(true, run, profile);
+    model.set_trace(true);
+    feed_constant(model, 4 * 200, 20000, 6000);
+    model.run();
+    const auto &trace = model.trace();
+    const std::string name = "floor run F " + std::to_string(floor);
+    std::vector<unsigned> expected, seen;
+    if (floor) {
+      for (unsigned job = 24 + 16 * floor; job < trace.size(); job += 16 * floor + 9) expected.push_back(job);
+    }
+    bool state3 = true, counted = true;
+    unsigned f = 0;
+    for (const JobTrace &job : trace) {
+      if (job.reseed) seen.push_back(unsigned(job.job));
+      if (job.job > 24) state3 &= job.lock_state == 3;
+      if (job.job > 24 && job.judged) {
+        counted &= job.floor_run == f;
+        f = job.reseed ? 0 : (f + 1) & 3;
+      }
+    }
+    expect(name + " re-seeds", seen.size(), expected.size());
+    expect_true(name + " re-seed jobs", seen == expected);
+    expect_true(name + " stays in state 3", state3);
+    expect_true(name + " f counts each window", counted);
+    if (floor) {
+      expect_true(name + " re-seed within F (W + 9) jobs", expected.size() > 1 &&
+                                                              expected[1] - expected[0] <= floor * (16 + 9));
+      expect(name + " jump", trace[expected[0]].loop.delta, 1000);
+      expect(name + " schedule kept", trace[expected[0] + 1].schedule_step, 0);
+    }
+    expect(name + " no loss", model.losses(), 0);
+  }
+
+  // a floor just above the window sum, then at it
+  ChannelModel probe_sum(true, config, profile);
+  probe_sum.set_trace(true);
+  feed_constant(probe_sum, 4 * 60, 20000, 6000);
+  probe_sum.run();
+  const int64_t sum = probe_sum.trace()[40].window.reference;
+  expect_true("state 3 window sum in 32 bits", sum > -(int64_t(1) << 31) && sum < (int64_t(1) << 31) - 1);
+  for (int64_t offset : {-1, 0}) {
+    Config edge = config;
+    edge.reg[REG_LOCK_WINDOW] |= 1u << 18;
+    edge.reg[REG_REF_FLOOR] = uint32_t(int32_t(sum + offset));
+    ChannelModel model(true, edge, profile);
+    model.set_trace(true);
+    feed_constant(model, 4 * 60, 20000, 6000);
+    model.run();
+    expect("floor " + std::to_string(offset) + " against the sum", model.trace()[40].reseed, offset == 0);
+  }
+
+  // a commit in the middle of a run of F 3 clears f, and a probe freezes it
+  Config three = config;
+  three.reg[REG_LOCK_WINDOW] |= 3u << 18;
+  ChannelModel committed(true, three, profile);
+  committed.set_trace(true);
+  feed_constant(committed, 4 * 200, 20000, 6000);
+  while (committed.jobs() < 60) committed.step();
+  committed.commit(three);
+  committed.run();
+  const auto &ct = committed.trace();
+  expect("f 2 before the commit", ct[59].floor_run, 2);
+  expect("commit clears f", ct[60].floor_run, 0);
+  expect("no re-seed at job 72", ct[72].reseed, 0);
+  expect("first window after the commit", ct[84].judged, 1);
+  expect("re-seed three windows after the commit", ct[116].reseed, 1);
+  expect("no earlier re-seed", committed.false_locks(), std::count_if(ct.begin(), ct.end(), [](const JobTrace &t) {
+           return t.reseed && t.job >= 116;
+         }));
+  Config probing = three;
+  probing.reg[REG_PROBE] = 1 | (3u << 1) | (30u << 16);
+  ChannelModel probed(true, three, profile);
+  probed.set_trace(true);
+  feed_constant(probed, 4 * 220, 20000, 6000);
+  while (probed.jobs() < 60) probed.step();
+  probed.commit(probing);
+  probed.run();
+  const auto &pt = probed.trace();
+  bool frozen = true;
+  for (unsigned n = 60; n < 90; ++n) frozen &= !pt[n].judged && pt[n].floor_run == 0;
+  expect_true("probe freezes the floor run", frozen);
+  expect("probe done", probed.probe_done(), 1);
+  expect("first window after the probe", pt[114].judged, 1);
+  expect("f 1 after it", pt[115].floor_run, 1);
+  expect("re-seed three windows after the probe", pt[146].reseed, 1);
+  expect("context starts with no floor run", ChannelModel(true, three, profile).floor_run(), 0);
+}
+
+// tracking from job 57 on constant input, then a commit that makes every window bad
+void check_loss_sequence() {
+  const unsigned entries[4][3] = {{0, 0, 0}, {1, 1, 8}, {0, 1, 8}, {1, 0, 0}};
+  const Profile profile = two_state_profile(0, entries);
+  Config config = threshold_config(0, 0xFFFFFFFFu, 0, 0xFFFFFFFFu);
+  config.reg[REG_LOCK_WINDOW] = 16;
+  for (unsigned loss = 0; loss < 4; ++loss)
+    for (bool frequency : {false, true}) {
+      Config locked = config;
+      locked.reg[REG_LOCK_WINDOW] |= loss << 24;
+      Config bad = locked;
+      if (frequency)
+        bad.reg[REG_FREQ_THRESHOLD] = 0x7FFFFFFFu;
+      else
+        bad.reg[REG_PHASE_THRESHOLD] = 0x7FFFFFFFu;
+      ChannelModel model(true, locked, profile);
+      model.set_trace(true);
+      feed_constant(model, 4 * 170, 20000, 6000);
+      while (model.jobs() < 60) model.step();
+      model.commit(bad);
+      model.run();
+      const auto &trace = model.trace();
+      const unsigned length = loss ? loss : 1;
+      const unsigned at = 84 + 16 * (length - 1);
+      const std::string name = std::string(frequency ? "frequency" : "phase") + " loss B " + std::to_string(loss);
+      expect(name + " tracking at job 60", trace[60].lock_state, 2);
+      for (unsigned w = 0; w + 1 < length; ++w) {
+        const unsigned end = 84 + 16 * w;
+        expect(name + " b after job " + std::to_string(end), trace[end + 1].loss_run, w + 1);
+        expect(name + " tracking after job " + std::to_string(end), trace[end + 1].lock_state, 2);
+      }
+      expect(name + " state after the run", trace[at + 1].lock_state, frequency ? 0 : 1);
+      expect(name + " b cleared", trace[at + 1].loss_run, 0);
+      expect(name + " one loss", model.losses(), 1);
+      expect(name + " no re-seed", model.false_locks(), 0);
+      expect_true(name + " within (B + 1) W + 9 jobs of the commit", at - 60 <= (length + 1) * 16 + 9);
+      expect(name + (frequency ? " schedule restarted" : " schedule kept"), trace[at + 1].step_count,
+             frequency ? 0 : trace[at].step_count);
+      expect_true(name + " schedule complete before", trace[at].step_count > 0);
+    }
+
+  // mixed windows from alternating input, followed window by window
+  Config mixed = config;
+  mixed.reg[REG_LOCK_WINDOW] = 16 | (3u << 24);
+  mixed.reg[REG_FREQ_THRESHOLD] = 100;
+  ChannelModel model(true, mixed, profile);
+  model.set_trace(true);
+  std::mt19937 random(5);
+  for (unsigned k = 0; k < 4 * 600; ++k) {
+    const unsigned block = k / 64;
+    const bool quiet = k >= 4 * 60 && (random() % 3 == 0 || block % 5 == 3);
+    model.push(quiet ? int16_t(random() % 2000 - 1000) : 20000, quiet ? int16_t(random() % 2000 - 1000) : 6000);
+  }
+  model.run();
+  const auto &mt = model.trace();
+  unsigned b = 0, losses = 0, held = 0;
+  bool ok = true;
+  for (size_t n = 0; n + 1 < mt.size(); ++n) {
+    const JobTrace &job = mt[n];
+    if (!job.judged) continue;
+    if (job.lock_state != 2) {
+      ok &= job.loss_run == 0;
+      b = 0;
+      continue;
+    }
+    ok &= job.loss_run == b;
+    const LockConditions &c = job.conditions;
+    const bool bad = !c.frequency_good || !c.timing_good || !c.phase_good;
+    const unsigned next = mt[n + 1].lock_state;
+    if (bad && b + 1 >= 3) {
+      ok &= !job.reseed && next == (c.frequency_good ? 1u : 0u);
+      ++losses;
+      b = 0;
+    } else {
+      ok &= next == 2;
+      b = bad ? b + 1 : (b ? b - 1 : 0);
+      held += bad;
+    }
+  }
+
+  // a commit or a probe in the middle of a run clears b
+  Config three = config;
+  three.reg[REG_LOCK_WINDOW] |= 3u << 24;
+  Config unphased = three;
+  unphased.reg[REG_PHASE_THRESHOLD] = 0x7FFFFFFFu;
+  Config probing = unphased;
+  probing.reg[REG_PROBE] = 1 | (1u << 1) | (20u << 16);
+  for (bool probe : {false, true}) {
+    ChannelModel cleared(true, three, profile);
+    cleared.set_trace(true);
+    feed_constant(cleared, 4 * 200, 20000, 6000);
+    while (cleared.jobs() < 60) cleared.step();
+    cleared.commit(unphased);
+    while (cleared.jobs() < 110) cleared.step();
+    cleared.commit(probe ? probing : unphased);
+    cleared.run();
+    const auto &trace = cleared.trace();
+    const std::string name = probe ? "probe" : "commit";
+    const unsigned first = probe ? 110 + 20 + 9 + 15 : 110 + 9 + 15;
+    expect(name + " b 2 before", trace[109].loss_run, 2);
+    expect(name + " clears b", trace[110].loss_run, 0);
+    expect(name + " tracking kept", trace[110].lock_state, 2);
+    expect(name + " first window after", trace[first].judged, 1);
+    expect(name + " loss three windows after", trace[first + 32 + 1].lock_state, 1);
+    expect(name + " no loss before", trace[first + 32].lock_state, 2);
+  }
+  expect("context starts with no loss run", ChannelModel(true, three, profile).loss_run(), 0);
+}
+
 }  // namespace
 
 int main() {
@@ -1542,6 +2110,12 @@ int main() {
   check_schedule();
   check_schedule_events();
   check_refine_run();
+  check_lock_rule_fields();
+  check_old_table();
+  check_floor_rows();
+  check_loss_rows();
+  check_floor_sequence();
+  check_loss_sequence();
   check_random_run(true);
   check_random_run(false);
   std::printf("%u passed, %u failed\n", passed, failed);

@@ -71,7 +71,8 @@ struct Cfg {
   unsigned bm_shift = 0, symrate = 1000, sps = 0x4000;
   uint32_t freq_init = 0;
   Gain timing[2], freq[2], phase[2], phase_int[2];  // [0] acquisition, [1] tracking
-  unsigned window = 64, reseed_windows = 0, refine_windows = 0;
+  unsigned window = 64, reseed_windows = 0, refine_windows = 0, floor_windows = 0, loss_windows = 0;
+  uint32_t ref_floor = 0x80000000u;
   uint32_t freq_th = 0, timing_th = 0, phase_th = 0;
   uint32_t false_high = 0x7fffffffu, false_low = 0x80000000u;
   unsigned jump = 0;
@@ -167,6 +168,8 @@ struct JobExpect {
   int lock_state_after = 0;
   unsigned step_before = 0, run_before = 0, run_after = 0;
   unsigned refine_after = 0;
+  unsigned floor_before = 0, floor_after = 0, loss_before = 0, loss_after = 0;
+  bool below_floor = false, bad = false;
   int64_t monitor_sum = 0;
   bool probe_running_after = false;
   bool probe_running_before = false;
@@ -186,7 +189,7 @@ struct ChannelModel {
   int64_t qi = 0, qq = 0;
   int lock_state = 0, holdoff = 9;
   unsigned count = 0;
-  unsigned step = 0, run = 0, refine = 0;
+  unsigned step = 0, run = 0, refine = 0, floor = 0, loss = 0;
   uint64_t step_count = 0;
   int64_t sums[4] = {0, 0, 0, 0};
   uint32_t nu = 0, theta = 0;
@@ -205,6 +208,8 @@ struct ChannelModel {
     count = 0;
     run = 0;
     refine = 0;
+    floor = 0;
+    loss = 0;
     step = std::min(step, next.steps);
     for (auto &s : sums) s = 0;
     if (next.probe_enable || new_context) {
@@ -234,6 +239,8 @@ struct ChannelModel {
     step_count = 0;
     run = 0;
     refine = 0;
+    floor = 0;
+    loss = 0;
     for (auto &s : sums) s = 0;
     probe_running = false;
     context++;
@@ -258,6 +265,8 @@ struct ChannelModel {
       step_count = 0;
       run = 0;
       refine = 0;
+      floor = 0;
+      loss = 0;
       for (auto &s : sums) s = 0;
       nu = cfg.freq_init;
       theta = 0;
@@ -308,6 +317,8 @@ struct ChannelModel {
     x.lock_state_before = lread;
     x.step_before = kread;
     x.run_before = run;
+    x.floor_before = floor;
+    x.loss_before = loss;
     const bool frozen = probe_running;
     x.probe_running_before = frozen;
     x.probe_select = probe_select;
@@ -347,8 +358,15 @@ struct ChannelModel {
         const bool phase_good = kCoherent ? sums[2] >= int64_t(int32_t(cfg.phase_th)) : true;
         const bool false_lock =
             (sums[3] >= int64_t(int32_t(cfg.false_high)) || sums[3] <= int64_t(int32_t(cfg.false_low))) && timing_good;
+        const bool below_floor = sums[0] <= int64_t(int32_t(cfg.ref_floor));
+        const bool bad = !freq_good || !timing_good || !phase_good;
+        x.below_floor = below_floor;
+        x.bad = bad;
         const unsigned windows = cfg.reseed_windows == 0 ? 1 : cfg.reseed_windows;
+        const unsigned loss_windows = cfg.loss_windows == 0 ? 1 : cfg.loss_windows;
         const bool at_limit = cfg.refine_windows != 0 && refine + 1 >= cfg.refine_windows;
+        const bool at_floor = cfg.floor_windows != 0 && below_floor && floor + 1 >= cfg.floor_windows;
+        const bool lost = loss + 1 >= loss_windows;
         const int judged_state = lock_state;
         if (lock_state == 0) {
           if (schedule_complete()) lock_state = 3;
@@ -360,6 +378,8 @@ struct ChannelModel {
             reseed = true;
           } else if (freq_good) {
             lock_state = 1;
+          } else if (at_floor) {
+            reseed = true;
           }
         } else if (lock_state == 1) {
           if (false_lock) {
@@ -380,10 +400,10 @@ struct ChannelModel {
             reseed = true;
             x.loss = true;
             lock_state = 1;
-          } else if (!freq_good) {
+          } else if (!freq_good && lost) {
             x.loss = true;
             lock_state = 0;
-          } else if (!timing_good || !phase_good) {
+          } else if (bad && lost) {
             x.loss = true;
             lock_state = 1;
           }
@@ -394,8 +414,15 @@ struct ChannelModel {
         }
         if (judged_state == 2 && lock_state == 2) {
           run = false_lock ? run + 1 : (run > 0 ? run - 1 : 0);
+          loss = bad ? loss + 1 : (loss > 0 ? loss - 1 : 0);
         } else {
           run = 0;
+          loss = 0;
+        }
+        if (judged_state == 3 && lock_state == 3 && !reseed) {
+          floor = below_floor ? (floor + 1) & 3 : (floor > 0 ? floor - 1 : 0);
+        } else {
+          floor = 0;
         }
         const bool refining = (judged_state == 3 || judged_state == 1) && (lock_state == 3 || lock_state == 1);
         refine = refining ? std::min(15u, refine + 1) : 0;
@@ -438,6 +465,8 @@ struct ChannelModel {
     x.lock_state_after = lock_state;
     x.run_after = run;
     x.refine_after = refine;
+    x.floor_after = floor;
+    x.loss_after = loss;
     x.probe_running_after = probe_running;
     if (outputs.size() != n) {
       std::fprintf(stderr, "model job order broken\n");
@@ -622,6 +651,9 @@ class Bench {
     top_->cfg_lock_window = cfg.window;
     top_->cfg_reseed_windows = cfg.reseed_windows;
     top_->cfg_refine_windows = cfg.refine_windows;
+    top_->cfg_floor_windows = cfg.floor_windows;
+    top_->cfg_loss_windows = cfg.loss_windows;
+    top_->cfg_ref_floor = cfg.ref_floor;
     top_->cfg_freq_threshold = cfg.freq_th;
     top_->cfg_timing_threshold = cfg.timing_th;
     top_->cfg_phase_threshold = cfg.phase_th;

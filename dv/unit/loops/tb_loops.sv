@@ -24,6 +24,9 @@ module tb_loops
     input logic [15:0] cfg_lock_window,
     input logic [RESEED_WINDOWS_W-1:0] cfg_reseed_windows,
     input logic [REFINE_WINDOWS_W-1:0] cfg_refine_windows,
+    input logic [FLOOR_WINDOWS_W-1:0] cfg_floor_windows,
+    input logic [LOSS_WINDOWS_W-1:0] cfg_loss_windows,
+    input logic [31:0] cfg_ref_floor,
     input logic [31:0] cfg_freq_threshold,
     input logic [31:0] cfg_timing_threshold,
     input logic [31:0] cfg_phase_threshold,
@@ -107,6 +110,9 @@ module tb_loops
     cfg.lock_window                     = cfg_lock_window;
     cfg.reseed_windows                  = cfg_reseed_windows;
     cfg.refine_windows                  = cfg_refine_windows;
+    cfg.floor_windows                   = cfg_floor_windows;
+    cfg.loss_windows                    = cfg_loss_windows;
+    cfg.ref_floor                       = cfg_ref_floor;
     cfg.freq_threshold                  = cfg_freq_threshold;
     cfg.timing_threshold                = cfg_timing_threshold;
     cfg.phase_threshold                 = cfg_phase_threshold;
