@@ -158,6 +158,9 @@ Judgement judge_window(unsigned state, const LockConditions &c, bool schedule_co
     case 1:
       if (c.false_lock) {
         j.reseed = true;
+      } else if (at_floor) {
+        j.reseed = true;
+        j.state = 3;
       } else if (!c.frequency_good) {
         j.state = 0;
       } else if (c.timing_good && c.phase_good) {
@@ -191,11 +194,9 @@ Judgement judge_window(unsigned state, const LockConditions &c, bool schedule_co
   j.run = tracking ? (c.false_lock ? runs.reseed + 1 : down(runs.reseed)) : 0;
   j.loss_run = tracking ? (bad ? runs.loss + 1 : down(runs.loss)) : 0;
   const auto refining = [](unsigned s) { return s == 3 || s == 1; };
-  j.refine_run = refining(state) && refining(j.state) ? std::min(15u, runs.refine + 1) : 0;
-
-  // f is two bits wide, and with F = 0 it can only wrap while the row is off
-  const bool floor_kept = state == 3 && j.state == 3 && !j.reseed;
-  j.floor_run = floor_kept ? (c.below_floor ? (runs.floor + 1) & 3 : down(runs.floor)) : 0;
+  const bool refined = refining(state) && refining(j.state);
+  j.refine_run = refined ? std::min(15u, runs.refine + 1) : 0;
+  j.floor_run = refined && !j.reseed ? (c.below_floor ? std::min(3u, runs.floor + 1) : down(runs.floor)) : 0;
   return j;
 }
 

@@ -196,7 +196,7 @@ LockConditions lock_conditions(bool coherent, const WindowSums &sums, const Conf
 // reseed_windows is the field as written, so zero counts as one, and refine_windows 0 sets no limit
 Judgement judge(unsigned state, const LockConditions &conditions, bool schedule_complete = true, unsigned run = 0,
                 unsigned reseed_windows = 1, unsigned refine_run = 0, unsigned refine_windows = 0);
-// every run and field of the lock window, floor_windows 0 turns the floor row off and loss_windows 0 counts as one
+// every run and field of the lock window, floor_windows 0 turns the floor rows off and loss_windows 0 counts as one
 Judgement judge(unsigned state, const LockConditions &conditions, bool schedule_complete, const Runs &runs,
                 const Config &config);
 // acquisition frequency gain with the shift of schedule step k

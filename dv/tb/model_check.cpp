@@ -1686,7 +1686,9 @@ void check_floor_rows() {
       expect(at + " q counts on", j.refine_run, 1);
     }
   }
-  expect("F 0 f wraps at 3", judge(3, low, true, Runs{0, 0, 3, 0}, lock_fields(0, 0, 0, 0)).floor_run, 0);
+  expect("F 0 f saturates at 3", judge(3, low, true, Runs{0, 0, 3, 0}, lock_fields(0, 0, 0, 0)).floor_run, 3);
+  expect("F 0 f counts from 2", judge(3, low, true, Runs{0, 0, 2, 0}, lock_fields(0, 0, 0, 0)).floor_run, 3);
+  expect("F 0 never re-seeds at f 3", judge(3, low, true, Runs{0, 0, 3, 0}, lock_fields(0, 0, 0, 0)).reseed, 0);
   expect("F 3 re-seeds at f 2", judge(3, low, true, Runs{0, 0, 2, 0}, lock_fields(0, 3, 0, 0)).reseed, 1);
   expect("F 3 holds at f 1", judge(3, low, true, Runs{0, 0, 1, 0}, lock_fields(0, 3, 0, 0)).reseed, 0);
 
@@ -1733,7 +1735,11 @@ void check_floor_rows() {
   j = judge(3, good, true, Runs{0, 0, 2, 0}, lock_fields(0, 3, 0, 0));
   expect("frequency good before the floor state", j.state, 1);
   expect("frequency good before the floor no re-seed", j.reseed, 0);
-  expect("frequency good clears f", j.floor_run, 0);
+  expect("frequency good below the floor counts f on", j.floor_run, 3);
+  LockConditions good_high = good;
+  good_high.below_floor = false;
+  expect("frequency good above the floor counts f down",
+         judge(3, good_high, true, Runs{0, 0, 2, 0}, lock_fields(0, 3, 0, 0)).floor_run, 1);
   j = judge(3, low, true, Runs{0, 3, 2, 0}, lock_fields(0, 3, 4, 0));
   expect("refinement limit before the floor state", j.state, 0);
   expect("refinement limit before the floor re-seeds", j.reseed, 1);
@@ -1745,21 +1751,65 @@ void check_floor_rows() {
   j = judge(3, good, true, Runs{0, 0, 0, 0}, lock_fields(0, 1, 0, 0));
   expect("F 1 frequency good still leaves", j.state, 1);
 
-  // the floor applies in state 3 only
-  for (unsigned state : {0u, 1u, 2u}) {
+  // state 1: the floor row follows the false-lock row and comes before every other row
+  LockConditions locked = low;
+  locked.frequency_good = true;
+  LockConditions weak = locked;
+  weak.timing_good = false;
+  LockConditions unphased = locked;
+  unphased.phase_good = false;
+  struct StateOne {
+    const char *name;
+    LockConditions c;
+    unsigned refine;
+  };
+  const StateOne ones[] = {{"not frequency good", low, 0},
+                           {"lock", locked, 0},
+                           {"timing bad", weak, 0},
+                           {"refinement limit", weak, 3},
+                           {"phase bad", unphased, 0}};
+  for (const StateOne &one : ones) {
+    j = judge(1, one.c, true, Runs{0, one.refine, 1, 0}, lock_fields(0, 2, 4, 0));
+    const std::string name = std::string("state 1 floor before ") + one.name;
+    expect(name + " state", j.state, 3);
+    expect(name + " re-seed", j.reseed, 1);
+    expect(name + " no lock", j.lock, 0);
+    expect(name + " clears f", j.floor_run, 0);
+    expect(name + " counts q", j.refine_run, one.refine + 1);
+  }
+  LockConditions false_one = locked;
+  false_one.false_lock = true;
+  j = judge(1, false_one, true, Runs{0, 0, 2, 0}, lock_fields(0, 1, 0, 0));
+  expect("state 1 false lock before the floor state", j.state, 1);
+  expect("state 1 false lock before the floor re-seeds", j.reseed, 1);
+  expect("state 1 false lock clears f", j.floor_run, 0);
+  j = judge(1, low, true, Runs{0, 0, 0, 0}, lock_fields(0, 2, 0, 0));
+  expect("state 1 short floor run falls to state 0", j.state, 0);
+  expect("state 1 fall clears f", j.floor_run, 0);
+  j = judge(1, weak, true, Runs{0, 0, 0, 0}, lock_fields(0, 2, 0, 0));
+  expect("state 1 short floor run waits", j.state, 1);
+  expect("state 1 short floor run no re-seed", j.reseed, 0);
+  expect("state 1 short floor run counts f", j.floor_run, 1);
+  j = judge(1, unphased, true, Runs{0, 0, 1, 0}, lock_fields(0, 3, 0, 0));
+  expect("state 1 to 3 counts f", j.floor_run, 2);
+  expect("state 1 to 3 no re-seed", j.reseed, 0);
+  LockConditions weak_high = weak;
+  weak_high.below_floor = false;
+  expect("state 1 above the floor counts f down",
+         judge(1, weak_high, true, Runs{0, 0, 2, 0}, lock_fields(0, 3, 0, 0)).floor_run, 1);
+  j = judge(1, locked, true, Runs{0, 0, 1, 0}, lock_fields(0, 3, 0, 0));
+  expect("state 1 lock with a short floor run", j.state, 2);
+  expect("lock clears f", j.floor_run, 0);
+
+  // states 0 and 2 ignore the floor and clear f
+  for (unsigned state : {0u, 2u}) {
     LockConditions c = low;
-    c.frequency_good = state != 1;
+    c.frequency_good = true;
     const Judgement other = judge(state, c, true, Runs{0, 0, 2, 0}, lock_fields(0, 1, 0, 0));
     const std::string name = "state " + std::to_string(state);
     expect(name + " ignores the floor", other.reseed, 0);
     expect(name + " clears f", other.floor_run, 0);
   }
-  LockConditions weak = low;
-  weak.frequency_good = true;
-  weak.timing_good = false;
-  j = judge(1, weak, true, Runs{0, 0, 0, 0}, lock_fields(0, 1, 0, 0));
-  expect("state 1 below the floor waits", j.state, 1);
-  expect("state 1 below the floor no re-seed", j.reseed, 0);
 }
 
 void check_loss_rows() {
@@ -1901,7 +1951,7 @@ void check_floor_sequence() {
       if (job.job > 24) state3 &= job.lock_state == 3;
       if (job.job > 24 && job.judged) {
         counted &= job.floor_run == f;
-        f = job.reseed ? 0 : (f + 1) & 3;
+        f = job.reseed ? 0 : std::min(3u, f + 1);
       }
     }
     expect(name + " re-seeds", seen.size(), expected.size());
@@ -1916,6 +1966,26 @@ void check_floor_sequence() {
     }
     expect(name + " no loss", model.losses(), 0);
   }
+
+  // windows that pass between states 3 and 1 count one run, and state 1 re-seeds into state 3
+  Config passing = config;
+  passing.reg[REG_FREQ_THRESHOLD] = 0;
+  passing.reg[REG_PHASE_THRESHOLD] = 0x7FFFFFFFu;
+  passing.reg[REG_LOCK_WINDOW] |= 2u << 18;
+  ChannelModel between(true, passing, profile);
+  between.set_trace(true);
+  feed_constant(between, 4 * 120, 20000, 6000);
+  between.run();
+  const auto &bt = between.trace();
+  expect("state 1 after job 40", bt[41].lock_state, 1);
+  expect("f 1 after job 40", bt[41].floor_run, 1);
+  expect("state 1 re-seeds at job 56", bt[56].reseed, 1);
+  expect("state 3 after the re-seed", bt[57].lock_state, 3);
+  expect("f cleared by the re-seed", bt[57].floor_run, 0);
+  expect("state 1 after job 81", bt[82].lock_state, 1);
+  expect("second re-seed at job 97", bt[97].reseed, 1);
+  expect("no loss passing between states", between.losses(), 0);
+  expect("no lock passing between states", between.locks(), 0);
 
   // a floor just above the window sum, then at it
   ChannelModel probe_sum(true, config, profile);

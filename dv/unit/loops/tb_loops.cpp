@@ -384,6 +384,9 @@ struct ChannelModel {
         } else if (lock_state == 1) {
           if (false_lock) {
             reseed = true;
+          } else if (at_floor) {
+            reseed = true;
+            lock_state = 3;
           } else if (!freq_good) {
             lock_state = 0;
           } else if (timing_good && phase_good) {
@@ -419,13 +422,13 @@ struct ChannelModel {
           run = 0;
           loss = 0;
         }
-        if (judged_state == 3 && lock_state == 3 && !reseed) {
-          floor = below_floor ? (floor + 1) & 3 : (floor > 0 ? floor - 1 : 0);
+        const bool refining = (judged_state == 3 || judged_state == 1) && (lock_state == 3 || lock_state == 1);
+        refine = refining ? std::min(15u, refine + 1) : 0;
+        if (refining && !reseed) {
+          floor = below_floor ? std::min(3u, floor + 1) : (floor > 0 ? floor - 1 : 0);
         } else {
           floor = 0;
         }
-        const bool refining = (judged_state == 3 || judged_state == 1) && (lock_state == 3 || lock_state == 1);
-        refine = refining ? std::min(15u, refine + 1) : 0;
         if (lock_state == 0 && judged_state != 0) {
           step = 0;
           step_count = 0;
