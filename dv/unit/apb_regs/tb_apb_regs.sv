@@ -55,6 +55,9 @@ module tb_apb_regs
     output logic [            15:0]       view_lock_window,
     output logic [             1:0]       view_reseed_windows,
     output logic [             3:0]       view_refine_windows,
+    output logic [             1:0]       view_floor_windows,
+    output logic [             1:0]       view_loss_windows,
+    output logic [            31:0]       view_ref_floor,
     output logic [             3:0][31:0] view_thresholds,
     output logic [            31:0]       view_false_low,
     output logic [            18:0]       view_reseed_jump,
@@ -153,6 +156,9 @@ module tb_apb_regs
   assign view_lock_window = view.lock_window;
   assign view_reseed_windows = view.reseed_windows;
   assign view_refine_windows = view.refine_windows;
+  assign view_floor_windows = view.floor_windows;
+  assign view_loss_windows = view.loss_windows;
+  assign view_ref_floor = view.ref_floor;
   assign view_thresholds = {
     view.false_high, view.phase_threshold, view.timing_threshold, view.freq_threshold
   };

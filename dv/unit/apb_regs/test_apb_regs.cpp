@@ -13,7 +13,7 @@ namespace {
 
 constexpr int kChannels = 16;
 constexpr int kProfiles = 4;
-constexpr int kConfigWords = 21;
+constexpr int kConfigWords = 22;
 
 int passed = 0;
 int failed = 0;
@@ -72,14 +72,16 @@ uint32_t get_field(const W& wide, int lsb, int width) {
 // configuration register masks and reset values, from the register map
 const uint32_t kConfigMask[kConfigWords] = {
     0x0F1FFFF7u, 0x0000FFFFu, 0x0000FFFFu, 0xFFFFFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu,
-    0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x00F3FFFFu, 0xFFFFFFFFu,
-    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u, 0xFFFFFFFFu, 0xFFFF0337u};
-const uint32_t kConfigReset[kConfigWords] = {
-    0, 0, 0x4000u, 0, 0, 0, 0, 0, 0, 0, 0, 0, 64, 0x7FFFFFFFu, 0, 0x7FFFFFFFu, 0x7FFFFFFFu, 0, 0, 0x80000000u, 0};
+    0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x001FFFFFu, 0x03FFFFFFu, 0xFFFFFFFFu,
+    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0007FFFFu, 0xFFFF0007u, 0xFFFFFFFFu, 0xFFFF0337u, 0xFFFFFFFFu};
+const uint32_t kConfigReset[kConfigWords] = {0, 0, 0x4000u, 0, 0, 0, 0, 0, 0, 0, 0,
+                                             0, 64, 0x7FFFFFFFu, 0, 0x7FFFFFFFu, 0x7FFFFFFFu, 0, 0, 0x80000000u,
+                                             0, 0x80000000u};
 
 // words of the registers added after PROBE
 constexpr int kFalseLowWord = PG_CH_FALSE_LOW / 4;
 constexpr int kScheduleWord = PG_CH_FREQ_SCHEDULE / 4;
+constexpr int kRefFloorWord = PG_CH_REF_FLOOR / 4;
 
 struct ChannelModel {
   uint32_t shadow[kConfigWords];
@@ -449,6 +451,11 @@ class Bench {
     expect_eq(top_->view_refine_windows,
               (a[12] & PG_LOCK_WINDOW_REFINE_WINDOWS_MASK) >> PG_LOCK_WINDOW_REFINE_WINDOWS_SHIFT,
               "struct refine windows");
+    expect_eq(top_->view_floor_windows,
+              (a[12] & PG_LOCK_WINDOW_FLOOR_WINDOWS_MASK) >> PG_LOCK_WINDOW_FLOOR_WINDOWS_SHIFT, "struct floor windows");
+    expect_eq(top_->view_loss_windows,
+              (a[12] & PG_LOCK_WINDOW_LOSS_WINDOWS_MASK) >> PG_LOCK_WINDOW_LOSS_WINDOWS_SHIFT, "struct loss windows");
+    expect_eq(top_->view_ref_floor, a[kRefFloorWord], "struct ref floor");
     for (int t = 0; t < 4; ++t) {
       expect_eq(top_->view_thresholds[t], a[13 + t], "struct threshold");
     }
@@ -522,8 +529,8 @@ class Bench {
 };
 
 bool channel_word_mapped(uint32_t word, bool& writable) {
-  writable = word <= 0x14 || word == 0x20 || word == 0x22;
-  return word <= 0x14 || (word >= 0x20 && word <= 0x2C) || (word >= 0x30 && word <= 0x32);
+  writable = word <= 0x15 || word == 0x20 || word == 0x22;
+  return word <= 0x15 || (word >= 0x20 && word <= 0x2C) || (word >= 0x30 && word <= 0x32);
 }
 
 void test_reset_values(Bench& b) {
@@ -831,7 +838,7 @@ void test_lock_registers(Bench& b) {
     b.write_config(c, PG_CH_FALSE_HIGH / 4, pattern);
     b.write_config(c, kFalseLowWord, ~pattern);
     b.write_config(c, kScheduleWord, pattern);
-    expect_eq(b.read(base + PG_CH_LOCK_WINDOW), pattern & 0x00F3FFFFu, "LOCK_WINDOW read-back");
+    expect_eq(b.read(base + PG_CH_LOCK_WINDOW), pattern & 0x03FFFFFFu, "LOCK_WINDOW read-back");
     expect_eq(b.read(base + PG_CH_FALSE_HIGH), pattern, "FALSE_HIGH read-back");
     expect_eq(b.read(base + PG_CH_FALSE_LOW), ~pattern, "FALSE_LOW read-back");
     expect_eq(b.read(base + PG_CH_FREQ_SCHEDULE), pattern & 0xFFFF0337u, "FREQ_SCHEDULE read-back");
@@ -888,16 +895,16 @@ void test_refine_windows(Bench& b) {
   expect_eq(b.read(address) & PG_LOCK_WINDOW_REFINE_WINDOWS_MASK, 0, "refine_windows reset");
   expect_eq(active_refine_windows(b, c), 0, "active refine_windows reset");
 
-  // every value, with the reserved bits 31:24 and 19:18 written as ones
+  // every value, with bits 31:24 and 19:18 written as ones
   for (uint32_t q = 0; q < 16; ++q) {
     b.write_config(c, PG_CH_LOCK_WINDOW / 4, 0xFF0C0000u | (q << 20) | (2u << 16) | 48u);
-    expect_eq(b.read(address), (q << 20) | (2u << 16) | 48u, "refine_windows read-back");
+    expect_eq(b.read(address), 0x030C0000u | (q << 20) | (2u << 16) | 48u, "refine_windows read-back");
     expect_eq(active_refine_windows(b, c), 0, "shadow write leaves the active field");
   }
   b.write_config(c, PG_CH_LOCK_WINDOW / 4, 0x00F00000u);
   expect_eq(b.read(address), 0x00F00000u, "refine_windows alone");
   b.write_config(c, PG_CH_LOCK_WINDOW / 4, 0xFF0FFFFFu);
-  expect_eq(b.read(address), 0x0003FFFFu, "reserved bits beside a zero field");
+  expect_eq(b.read(address), 0x030FFFFFu, "unused bits beside a zero field");
   b.check_channel(c);
   b.check_struct(c);
 
@@ -1266,6 +1273,102 @@ void test_first_cycle_after_reset(Bench& b) {
 
 }  // namespace
 
+// floor_windows, loss_windows and REF_FLOOR
+uint32_t lock_word(uint32_t window, uint32_t reseed, uint32_t floor, uint32_t refine, uint32_t loss) {
+  return window | (reseed << PG_LOCK_WINDOW_RESEED_WINDOWS_SHIFT) | (floor << PG_LOCK_WINDOW_FLOOR_WINDOWS_SHIFT) |
+         (refine << PG_LOCK_WINDOW_REFINE_WINDOWS_SHIFT) | (loss << PG_LOCK_WINDOW_LOSS_WINDOWS_SHIFT);
+}
+
+void test_lock_rule_registers(Bench& b) {
+  b.power_on();
+  const int c = 9;
+  const uint32_t base = PG_CHANNEL_ADDR(c);
+  expect_eq(PG_CH_REF_FLOOR, 0x54u, "REF_FLOOR offset");
+  expect_eq(b.read(base + PG_CH_REF_FLOOR), PG_CH_REF_FLOOR_RESET, "REF_FLOOR reset");
+  expect_eq(PG_CH_REF_FLOOR_RESET, 0x80000000u, "REF_FLOOR reset value");
+  const uint32_t window = b.read(base + PG_CH_LOCK_WINDOW);
+  expect_eq(window & PG_LOCK_WINDOW_FLOOR_WINDOWS_MASK, 0, "floor_windows reset");
+  expect_eq(window & PG_LOCK_WINDOW_LOSS_WINDOWS_MASK, 0, "loss_windows reset");
+  b.check_struct(c);
+  for (int other = 0; other < kChannels; ++other) {
+    expect_eq(b.read(PG_CHANNEL_ADDR(other) + PG_CH_REF_FLOOR), 0x80000000u, "REF_FLOOR reset on every channel");
+  }
+
+  // every value of the two fields beside the others, with the unused bits written as ones
+  for (uint32_t floor = 0; floor < 4; ++floor)
+    for (uint32_t loss = 0; loss < 4; ++loss) {
+      const uint32_t fields = lock_word(40 + floor, 3 - loss, floor, (floor * 4 + loss) & 15, loss);
+      b.write_config(c, PG_CH_LOCK_WINDOW / 4, 0xFC000000u | fields);
+      expect_eq(b.read(base + PG_CH_LOCK_WINDOW), fields, "LOCK_WINDOW fields read-back");
+    }
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, PG_LOCK_WINDOW_FLOOR_WINDOWS_MASK | PG_LOCK_WINDOW_LOSS_WINDOWS_MASK);
+  expect_eq(b.read(base + PG_CH_LOCK_WINDOW), 0x030C0000u, "floor and loss fields alone");
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, 0xFFFFFFFFu);
+  expect_eq(b.read(base + PG_CH_LOCK_WINDOW), 0x03FFFFFFu, "LOCK_WINDOW unused bits read as zero");
+  const uint32_t floors[] = {0u, 0xFFFFFFFFu, 0x7FFFFFFFu, 0x80000000u, uint32_t(-75 * 64), 0x00012345u, 0xA5A5A5A5u};
+  for (uint32_t floor : floors) {
+    b.write_config(c, kRefFloorWord, floor);
+    expect_eq(b.read(base + PG_CH_REF_FLOOR), floor, "REF_FLOOR read-back");
+  }
+  b.check_channel(c);
+  b.check_struct(c);
+
+  // an enabling commit copies the fields
+  set_valid_config(b, c, 1500, 0x4000, 2);
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, lock_word(64, 1, 2, 5, 3));
+  b.write_config(c, kRefFloorWord, uint32_t(-4800));
+  AdmissionOutcome out = b.admit(c);
+  expect(out.reason == PG_REASON_NONE && out.new_context, "enabling commit admitted");
+  b.commit_and_wait(c);
+  b.check_channel(c);
+  b.check_struct(c);
+  b.top().view_channel = c;
+  b.top().eval();
+  expect_eq(b.top().view_floor_windows, 2, "floor_windows committed");
+  expect_eq(b.top().view_loss_windows, 3, "loss_windows committed");
+  expect_eq(b.top().view_ref_floor, uint32_t(-4800), "REF_FLOOR committed");
+
+  // commits that keep the context, with the shadow held until each
+  const int starts = b.context_starts[c];
+  const uint32_t changes[][3] = {{1, 0, 0x7FFFFFFFu}, {3, 1, 0x80000000u}, {0, 2, 0xFFFFFFFFu}, {2, 3, 12345u}};
+  for (const auto& change : changes) {
+    b.top().view_channel = c;
+    b.top().eval();
+    const uint32_t floor_before = b.top().view_floor_windows;
+    const uint32_t loss_before = b.top().view_loss_windows;
+    const uint32_t ref_before = b.top().view_ref_floor;
+    b.write_config(c, PG_CH_LOCK_WINDOW / 4, lock_word(64, 2, change[0], 5, change[1]));
+    b.write_config(c, kRefFloorWord, change[2]);
+    b.top().eval();
+    expect(b.top().view_floor_windows == floor_before && b.top().view_loss_windows == loss_before &&
+               b.top().view_ref_floor == ref_before,
+           "shadow writes leave the active fields");
+    out = b.admit(c);
+    expect(out.reason == PG_REASON_NONE && !out.new_context, "lock-rule commit keeps the context");
+    b.commit_and_wait(c);
+    b.top().eval();
+    expect_eq(b.top().view_floor_windows, change[0], "floor_windows after the commit");
+    expect_eq(b.top().view_loss_windows, change[1], "loss_windows after the commit");
+    expect_eq(b.top().view_ref_floor, change[2], "REF_FLOOR after the commit");
+    b.check_channel(c);
+    b.check_struct(c);
+  }
+  expect_eq(b.context_starts[c], starts, "no context start on the lock-rule fields");
+
+  // a refused commit leaves them
+  b.write_config(c, PG_CH_LOCK_WINDOW / 4, lock_word(15, 0, 1, 0, 1));
+  b.write_config(c, kRefFloorWord, 77u);
+  out = b.admit(c);
+  expect_eq(out.reason, PG_REASON_LOCK_WINDOW, "model window reason");
+  b.commit_and_wait(c);
+  b.top().eval();
+  expect_eq(b.top().view_floor_windows, 2, "refused commit keeps floor_windows");
+  expect_eq(b.top().view_ref_floor, 12345u, "refused commit keeps REF_FLOOR");
+  b.check_channel(c);
+  b.check_struct(c);
+  result("floor and loss-run registers");
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::assertOn(true);
@@ -1276,6 +1379,7 @@ int main(int argc, char** argv) {
   test_commit_under_traffic(bench);
   test_lock_registers(bench);
   test_refine_windows(bench);
+  test_lock_rule_registers(bench);
   test_refusals(bench);
   test_reset_collision(bench);
   test_reset_boundary(bench);
