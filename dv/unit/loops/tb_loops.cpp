@@ -29,6 +29,9 @@ int print_limit = 20;
 // directed scenarios judged on the model alone, for use while the RTL lags the specification
 bool model_only = false;
 
+// F = 0 and B at most 1 in every scenario, for an RTL without the floor and loss runs
+bool old_rules = false;
+
 // specification operators
 
 int64_t rnd(int64_t x, int s) { return s == 0 ? x : (x + (int64_t(1) << (s - 1))) >> s; }
@@ -170,7 +173,7 @@ struct JobExpect {
   unsigned refine_after = 0;
   unsigned floor_before = 0, floor_after = 0, loss_before = 0, loss_after = 0;
   bool below_floor = false, bad = false;
-  int64_t monitor_sum = 0;
+  int64_t monitor_sum = 0, reference_sum = 0;
   bool probe_running_after = false;
   bool probe_running_before = false;
   unsigned probe_select = 0;
@@ -352,6 +355,7 @@ struct ChannelModel {
       if (count == cfg.window) {
         x.judged = true;
         x.monitor_sum = sums[3];
+        x.reference_sum = sums[0];
         auto mag = [](int64_t v) { return v < 0 ? -v : v; };
         const bool freq_good = sums[0] >= int64_t(int32_t(cfg.freq_th));
         const bool timing_good = mag(sums[1]) < int64_t(cfg.timing_th);
@@ -1081,6 +1085,20 @@ void random_lock_fields(Cfg &c, std::mt19937_64 &rng) {
   if (rng() % 12 == 0) c.step_length = rng() % 300;
   if (rng() % 16 == 0) c.step_length = 65535;
   if (rng() % 4 == 0) c.freq[0].shift = 28 + rng() % 4;
+
+  // floor and loss runs, the floor often near the window sums
+  c.floor_windows = rng() % 3 == 0 ? 0 : rng() & 3;
+  c.loss_windows = rng() & 3;
+  switch (rng() % 6) {
+    case 0: c.ref_floor = 0x80000000u; break;
+    case 1: c.ref_floor = 0x7fffffffu; break;
+    case 2: c.ref_floor = edge(); break;
+    default: c.ref_floor = uint32_t(int32_t(rng() % 4000001) - 2000000); break;
+  }
+  if (old_rules) {
+    c.floor_windows = 0;
+    c.loss_windows &= 1;
+  }
 }
 
 Cfg random_cfg(std::mt19937_64 &rng) {
@@ -2049,8 +2067,261 @@ void test_refine_limit(Result &r, uint64_t seed) {
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
+// floor runs in states 3 and 1: F from 0 to 3 on windows alternating about the floor, the floor
+// against the frequency-good row, the refinement limit and a state 1 window, and a commit, a soft
+// reset and a probe in the middle of a run
+void test_floor_run(Result &r, uint64_t seed) {
+  Bench b(seed, "floor_run");
+  b.reset();
+  Cfg cfg = base_cfg();
+  cfg.freq_th = 0x7fffffffu;
+  cfg.timing_th = 0xffffffffu;
+  cfg.ted_mask = 0;
+  cfg.monitor_pulse = 0;
+  cfg.jump = 2000;
+  Stim strong = quiet_stim();
+  strong.noise = 2;
+  strong.ontime[0] = Cx{30000, 0};
+  Stim weak = strong;
+  weak.ontime[0] = Cx{3000, 0};
+  const int64_t high = judged_windows(cfg, strong, 41).at(1).reference_sum;
+  const int64_t low = judged_windows(cfg, weak, 41).at(1).reference_sum;
+  b.check(high > low + 1000, "window sums apart", 0, 0);
+  cfg.ref_floor = uint32_t(int32_t((high + low) / 2));
+
+  // job, stimulus
+  const std::vector<std::pair<uint64_t, const Stim *>> timeline = {
+      {40, &strong}, {72, &weak},  {88, &strong}, {104, &weak},  {120, &strong}, {136, &weak},
+      {170, &strong}, {186, &weak}, {202, &strong}, {218, &weak}, {330, &strong}, {380, &weak}};
+  for (unsigned c = 0; c < 4; c++) {
+    Cfg e = cfg;
+    e.floor_windows = c;
+    b.start(c, e, weak, 460);
+    for (const auto &[at, stim] : timeline) b.schedule_stimulus(c, at, *stim);
+  }
+
+  // frequency good in state 3 and a floor of 2 in state 1
+  Cfg passing = cfg;
+  passing.freq_th = 0x80000000u;
+  passing.timing_th = 0;
+  passing.ref_floor = 0x7fffffffu;
+  passing.floor_windows = 2;
+  b.start(4, passing, weak, 200);
+
+  // the refinement limit on the window that also reaches the floor
+  Cfg limited = cfg;
+  limited.ref_floor = 0x7fffffffu;
+  limited.floor_windows = 2;
+  limited.refine_windows = 2;
+  b.start(5, limited, weak, 200);
+
+  // a commit, a soft reset and a probe at job 60, with f at 2 of 3
+  Cfg three = cfg;
+  three.ref_floor = 0x7fffffffu;
+  three.floor_windows = 3;
+  Cfg probe = three;
+  probe.probe_enable = true;
+  probe.probe_select = 3;
+  probe.probe_length = 20;
+  for (unsigned c = 6; c < 9; c++) {
+    b.start(c, three, weak, 200);
+    if (c == 6) b.schedule_commit(c, 60, three, weak);
+    if (c == 7) b.schedule_soft_reset(c, 60);
+    if (c == 8) b.schedule_commit(c, 60, probe, weak);
+  }
+  b.run(800000);
+  b.sweep_ring();
+
+  for (unsigned c = 0; c < 4; c++) {
+    int floor_reseeds = 0, down = 0, above = 0, saturated = 0, other = 0;
+    for (const auto &[key, x] : b.ch_[c].model_jobs) {
+      if (!x.judged) continue;
+      if (x.false_lock && x.lock_state_before == 3 && x.lock_state_after == 3) {
+        floor_reseeds++;
+        b.check(x.below_floor && x.floor_before + 1 == c, "re-seed at the end of the floor run", c, key.second);
+      } else if (x.false_lock || x.loss || x.lock) {
+        other++;
+      }
+      down += x.floor_before > 0 && x.floor_after + 1 == x.floor_before;
+      above += x.lock_state_before == 3 && !x.below_floor;
+      saturated += x.floor_after == 3;
+    }
+    b.check(other == 0, "no other event", c, uint32_t(other));
+    b.check(above >= 3, "windows above the floor", c, uint32_t(above));
+    if (c == 0) {
+      b.check(floor_reseeds == 0, "F 0 never re-seeds", c, uint32_t(floor_reseeds));
+      b.check(saturated >= 1, "f saturates at 3", c, uint32_t(saturated));
+    } else {
+      b.check(floor_reseeds >= 2, "re-seeds from the floor", c, uint32_t(floor_reseeds));
+    }
+    if (c >= 2) b.check(down >= 1, "f counted down", c, uint32_t(down));
+  }
+
+  // channel 4 passes from state 3 to 1 on frequency good and is re-seeded into state 3 from state 1
+  int from_one = 0, up_three = 0;
+  for (const auto &[key, x] : b.ch_[4].model_jobs) {
+    if (!x.judged) continue;
+    if (x.lock_state_before == 3) {
+      up_three += x.lock_state_after == 1 && !x.false_lock && x.floor_after == 1;
+      b.check(!x.false_lock, "frequency good before the floor", 4, key.second);
+    }
+    if (x.lock_state_before == 1 && x.false_lock) {
+      from_one++;
+      b.check(x.lock_state_after == 3 && x.floor_before == 1, "floor re-seed from state 1", 4, key.second);
+    }
+  }
+  b.check(up_three >= 2 && from_one >= 2, "floor runs through state 1", 4, uint32_t(from_one));
+
+  // channel 5 falls to state 0 on the limit and is never re-seeded into state 3
+  int falls = 0;
+  for (const auto &[key, x] : b.ch_[5].model_jobs) {
+    if (!x.judged || !x.false_lock) continue;
+    b.check(x.lock_state_after == 0 && x.floor_before == 1, "limit before the floor", 5, key.second);
+    falls++;
+  }
+  b.check(falls >= 2, "falls on the limit", 5, uint32_t(falls));
+
+  // f at 2 before job 60, cleared by each action, and three windows more to the re-seed
+  for (unsigned c = 6; c < 9; c++) {
+    const auto &jobs = b.ch_[c].model_jobs;
+    auto before = jobs.find({1, 56});
+    b.check(before != jobs.end() && before->second.judged && before->second.floor_after == 2 &&
+                !before->second.false_lock,
+            "f 2 before the action", c, 56);
+    const uint32_t context = c == 7 ? 2 : 1;
+    const uint32_t from = c == 7 ? 0 : 60;
+    std::vector<const JobExpect *> windows;
+    for (auto it = jobs.lower_bound({context, from}); it != jobs.end() && it->first.first == context; ++it)
+      if (it->second.judged && it->second.lock_state_before == 3) windows.push_back(&it->second);
+    const bool cleared = windows.size() >= 3 && windows[0]->floor_before == 0 && !windows[0]->false_lock &&
+                         !windows[1]->false_lock && windows[2]->false_lock && windows[2]->floor_before == 2;
+    b.check(cleared, "action clears f", c, windows.empty() ? 0 : windows[0]->index);
+  }
+  const int resumed = first_state(b.ch_[6], 1, 3, 61);
+  b.check(resumed == 61, "commit keeps state 3", 6, uint32_t(resumed));
+  for (const auto &o : b.ch_[6].observed)
+    if (o.context == 1 && o.index > 60 && o.false_lock) {
+      b.check(o.index == 60 + 9 + 3 * 16 - 1, "re-seed three windows after the commit", 6, o.index);
+      break;
+    }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// loss runs in tracking for B from 0 to 3, with runs ended by frequency-bad and by timing- or phase-bad
+// windows, and a commit, a soft reset and a probe in the middle of a run
+void test_loss_run(Result &r, uint64_t seed) {
+  Bench b(seed, "loss_run");
+  b.reset();
+  Cfg cfg = base_cfg();
+  cfg.freq_th = 1000;
+  cfg.timing_th = 5000;
+  cfg.phase_th = 1000;
+  cfg.ted_mask = 1;
+  cfg.ped_mask = 2;
+  cfg.monitor_pulse = 1;
+  cfg.jump = 1000;
+  cfg.steps = 1;
+  cfg.step_length = 4;
+  Stim quiet = quiet_stim();
+  quiet.noise = 2;
+  quiet.ontime[1] = Cx{30000, -8000};
+  quiet.late[1] = Cx{6000, 2000};
+  quiet.early[1] = Cx{-6000, -2000};
+  Stim late = quiet;
+  late.late[0] = Cx{30000, 0};
+  Stim deaf = quiet;
+  deaf.ontime[1] = Cx{};
+  Stim rotated = quiet;
+  rotated.ontime[1] = Cx{8000, 30000};
+
+  // job, stimulus
+  const std::vector<std::pair<uint64_t, const Stim *>> timeline = {
+      {80, &late},  {96, &quiet},  {150, &late},    {182, &quiet}, {250, &deaf},  {266, &late},
+      {290, &quiet}, {360, &late}, {376, &deaf},    {408, &quiet}, {480, &rotated}, {528, &quiet},
+      {600, &late}, {616, &quiet}, {632, &late},    {648, &quiet}, {700, &deaf},  {780, &quiet}};
+  for (unsigned c = 0; c < 4; c++) {
+    Cfg e = cfg;
+    e.loss_windows = c;
+    b.start(c, e, quiet, 840);
+    for (const auto &[at, stim] : timeline) b.schedule_stimulus(c, at, *stim);
+  }
+
+  // every window bad from job 70, with an action at job 100
+  Cfg three = cfg;
+  three.loss_windows = 3;
+  Cfg probe = three;
+  probe.probe_enable = true;
+  probe.probe_select = 1;
+  probe.probe_length = 20;
+  for (unsigned c = 4; c < 7; c++) {
+    b.start(c, three, quiet, 260);
+    b.schedule_stimulus(c, 70, late);
+    if (c == 4) b.schedule_commit(c, 100, three, late);
+    if (c == 5) b.schedule_soft_reset(c, 100);
+    if (c == 6) b.schedule_commit(c, 100, probe, late);
+  }
+  b.run(1500000);
+  b.sweep_ring();
+
+  int to_zero = 0, to_one = 0;
+  for (unsigned c = 0; c < 4; c++) {
+    const unsigned length = c == 0 ? 1 : c;
+    int losses = 0, held = 0, down = 0, restarted = 0;
+    const auto &jobs = b.ch_[c].model_jobs;
+    for (auto it = jobs.begin(); it != jobs.end(); ++it) {
+      const JobExpect &x = it->second;
+      if (!x.judged || x.lock_state_before != 2) continue;
+      if (x.loss) {
+        losses++;
+        b.check(x.bad && x.loss_before + 1 == length, "loss at the end of the run", c, x.index);
+        const bool frequency_bad = x.reference_sum < int64_t(int32_t(cfg.freq_th));
+        b.check(x.lock_state_after == (frequency_bad ? 0 : 1), "last window chooses the state", c, x.index);
+        (frequency_bad ? to_zero : to_one)++;
+        auto next = std::next(it);
+        if (next != jobs.end()) {
+          const bool cleared = next->second.step_before == 0;
+          restarted += frequency_bad && cleared;
+          b.check(frequency_bad || x.step_before == next->second.step_before, "schedule kept", c, x.index);
+        }
+      } else {
+        b.check(x.lock_state_after == 2 && (!x.bad || x.loss_before + 1 < length), "held in tracking", c, x.index);
+        held += x.loss_after > 0;
+        down += x.loss_before > 0 && !x.bad;
+      }
+    }
+    b.check(losses >= 3, "losses", c, uint32_t(losses));
+    if (length > 1) b.check(held >= 2, "bad windows held in tracking", c, uint32_t(held));
+    if (length > 1) b.check(down >= 1, "run counted down", c, uint32_t(down));
+    b.check(restarted >= 1, "schedule restarted after a frequency loss", c, uint32_t(restarted));
+  }
+  b.check(to_zero >= 4 && to_one >= 4, "losses into states 0 and 1", 0, uint32_t(to_zero));
+
+  // b cleared by each action, then a loss after three bad windows
+  for (unsigned c = 4; c < 7; c++) {
+    const auto &jobs = b.ch_[c].model_jobs;
+    unsigned highest = 0;
+    for (auto it = jobs.lower_bound({1, 0}); it != jobs.lower_bound({1, 100}); ++it)
+      highest = std::max(highest, it->second.loss_after);
+    b.check(highest >= 1, "b counted before the action", c, highest);
+    const uint32_t context = c == 5 ? 2 : 1;
+    const uint32_t from = c == 5 ? 0 : 100;
+    std::vector<const JobExpect *> windows;
+    for (auto it = jobs.lower_bound({context, from}); it != jobs.end() && it->first.first == context; ++it)
+      if (it->second.judged && it->second.lock_state_before == 2) windows.push_back(&it->second);
+    if (c == 5) {
+      b.check(windows.empty(), "soft reset leaves tracking", c, 0);
+      continue;
+    }
+    const bool cleared = windows.size() >= 3 && windows[0]->loss_before == 0 && !windows[0]->loss &&
+                         !windows[1]->loss && windows[2]->loss && windows[2]->loss_before == 2;
+    b.check(cleared, "action clears b", c, windows.empty() ? 0 : windows[0]->index);
+  }
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
 struct Coverage {
   int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held_windows = 0, refine_falls = 0;
+  int floor_reseeds = 0, bad_held = 0;
 } coverage;
 
 // channels at full load with random configurations and commits; eight
@@ -2092,6 +2363,7 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
   b.run(2000000);
   b.sweep_ring();
   int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held = 0, falls = 0;
+  int floor_reseeds = 0, bad_held = 0;
   for (unsigned c = 0; c < channels; c++) {
     for (const auto &[key, x] : b.ch_[c].model_jobs) {
       locks += x.lock;
@@ -2101,11 +2373,13 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
       step_jobs += x.lock_state_before == 0 && x.step_before > 0;
       held += x.run_after > 0;
       falls += x.judged && x.false_lock && x.lock_state_after == 0;
+      floor_reseeds += x.judged && x.false_lock && x.lock_state_after == 3 && x.below_floor && x.floor_before > 0;
+      bad_held += x.loss_after > 0;
     }
   }
   std::printf("  locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d refinement falls %d "
-              "tight reads %d\n",
-              locks, losses, reseeds, probe_jobs, step_jobs, held, falls, b.tight_reads_);
+              "floor re-seeds after a run %d bad windows held %d tight reads %d\n",
+              locks, losses, reseeds, probe_jobs, step_jobs, held, falls, floor_reseeds, bad_held, b.tight_reads_);
   coverage.locks += locks;
   coverage.losses += losses;
   coverage.reseeds += reseeds;
@@ -2113,6 +2387,8 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
   coverage.step_jobs += step_jobs;
   coverage.held_windows += held;
   coverage.refine_falls += falls;
+  coverage.floor_reseeds += floor_reseeds;
+  coverage.bad_held += bad_held;
   if (long_latency) b.check(b.tight_reads_ > 50, "reads right after the write-back of job n - 3", 0, 0);
   r.add(b.name_ + " (mf " + std::to_string(b.mf_latency_) + ", vit " + std::to_string(b.vit_latency_) + ")",
         b.failures_ == 0, b.checks_);
@@ -2127,6 +2403,7 @@ int main(int argc, char **argv) {
     if (a.rfind("--seed=", 0) == 0) seed = std::stoull(a.substr(7));
     if (a.rfind("--print=", 0) == 0) print_limit = std::stoi(a.substr(8));
     if (a == "--model-only") model_only = true;
+    if (a == "--old-rules") old_rules = true;
   }
   Verilated::commandArgs(argc, argv);
   Result r;
@@ -2145,16 +2422,21 @@ int main(int argc, char **argv) {
   test_false_band(r, seed + 15);
   test_reseed_run(r, seed + 16);
   test_refine_limit(r, seed + 17);
+  if (!old_rules) {
+    test_floor_run(r, seed + 18);
+    test_loss_run(r, seed + 19);
+  }
   for (uint64_t k = 0; k < 6; k++) test_random(r, seed + 100 + k, kChannels, false);
   for (uint64_t k = 0; k < 4; k++) test_random(r, seed + 200 + k, 8, false);
   test_random(r, seed + 300, 4, true);
   test_random(r, seed + 301, 8, true);
   std::printf("random totals: locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d refinement "
-              "falls %d\n",
+              "falls %d floor re-seeds after a run %d bad windows held %d\n",
               coverage.locks, coverage.losses, coverage.reseeds, coverage.probe_jobs, coverage.step_jobs,
-              coverage.held_windows, coverage.refine_falls);
+              coverage.held_windows, coverage.refine_falls, coverage.floor_reseeds, coverage.bad_held);
   r.add("random event coverage", coverage.locks > 0 && coverage.losses > 0 && coverage.reseeds > 0 &&
-                                     coverage.probe_jobs > 0 && coverage.step_jobs > 0 && coverage.refine_falls > 0,
+                                     coverage.probe_jobs > 0 && coverage.step_jobs > 0 && coverage.refine_falls > 0 &&
+                                     (old_rules || coverage.floor_reseeds > 0),
         1);
   if (model_only) std::printf("model only, the RTL was not checked\n");
   std::printf("%d passed, %d failed\n", r.passed, r.failed);

@@ -11,6 +11,8 @@ LOOPS_CXX := dv/unit/loops/tb_loops.cpp
 LOOPS_VFLAGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_loops -O2 --output-groups 0
 LOOPS_SEED ?= 1
+# --old-rules holds F at 0 and B at 1 or less for an RTL without the floor and loss runs
+LOOPS_ARGS ?=
 
 .PHONY: unit-loops
 
@@ -27,5 +29,5 @@ $(LOOPS_BUILD)/noncoherent/Vtb_loops: $(LOOPS_RTL) $(LOOPS_DV) $(LOOPS_CXX)
 		> $(LOOPS_BUILD)/noncoherent.log 2>&1 || (tail -40 $(LOOPS_BUILD)/noncoherent.log; exit 1)
 
 unit-loops: $(LOOPS_BUILD)/coherent/Vtb_loops $(LOOPS_BUILD)/noncoherent/Vtb_loops
-	$(LOOPS_BUILD)/coherent/Vtb_loops +verilator+rand+reset+2 --seed=$(LOOPS_SEED)
-	$(LOOPS_BUILD)/noncoherent/Vtb_loops +verilator+rand+reset+2 --seed=$(LOOPS_SEED)
+	$(LOOPS_BUILD)/coherent/Vtb_loops +verilator+rand+reset+2 --seed=$(LOOPS_SEED) $(LOOPS_ARGS)
+	$(LOOPS_BUILD)/noncoherent/Vtb_loops +verilator+rand+reset+2 --seed=$(LOOPS_SEED) $(LOOPS_ARGS)
