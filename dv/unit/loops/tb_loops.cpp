@@ -2255,10 +2255,10 @@ void test_loss_run(Result &r, uint64_t seed) {
   probe.probe_length = 20;
   for (unsigned c = 4; c < 7; c++) {
     b.start(c, three, quiet, 260);
-    b.schedule_stimulus(c, 70, late);
-    if (c == 4) b.schedule_commit(c, 100, three, late);
+    b.schedule_stimulus(c, 70, deaf);
+    if (c == 4) b.schedule_commit(c, 100, three, deaf);
     if (c == 5) b.schedule_soft_reset(c, 100);
-    if (c == 6) b.schedule_commit(c, 100, probe, late);
+    if (c == 6) b.schedule_commit(c, 100, probe, deaf);
   }
   b.run(1500000);
   b.sweep_ring();
