@@ -2115,6 +2115,11 @@ void test_floor_run(Result &r, uint64_t seed) {
   limited.refine_windows = 2;
   b.start(5, limited, weak, 200);
 
+  // the limit and the floor on the same window of state 1, then the limit alone in state 3
+  Cfg both = passing;
+  both.refine_windows = 2;
+  b.start(9, both, weak, 120);
+
   // a commit, a soft reset and a probe at job 60, with f at 2 of 3
   Cfg three = cfg;
   three.ref_floor = 0x7fffffffu;
@@ -2180,6 +2185,16 @@ void test_floor_run(Result &r, uint64_t seed) {
     falls++;
   }
   b.check(falls >= 2, "falls on the limit", 5, uint32_t(falls));
+
+  // channel 9: 3 to 1 at job 40, re-seeded into state 3 by the floor at job 56, and into state 0 at job 81
+  const auto &limit_jobs = b.ch_[9].model_jobs;
+  auto at = [&](uint32_t job) { return limit_jobs.find({1, job}); };
+  b.check(at(40) != limit_jobs.end() && at(40)->second.lock_state_after == 1, "state 1 at job 40", 9, 40);
+  b.check(at(56) != limit_jobs.end() && at(56)->second.false_lock && at(56)->second.lock_state_after == 3 &&
+              at(56)->second.refine_after == 2,
+          "floor before the limit in state 1", 9, 56);
+  b.check(at(81) != limit_jobs.end() && at(81)->second.false_lock && at(81)->second.lock_state_after == 0,
+          "limit in state 3 after the floor re-seed", 9, 81);
 
   // f at 2 before job 60, cleared by each action, and three windows more to the re-seed
   for (unsigned c = 6; c < 9; c++) {

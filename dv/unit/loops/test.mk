@@ -8,8 +8,10 @@ LOOPS_DV := dv/checkers/pg_error_detectors_checker.sv dv/checkers/pg_lock_monito
 	dv/unit/loops/tb_loops.sv
 LOOPS_CXX := dv/unit/loops/tb_loops.cpp
 # All of this bench is compiled at -O1 rather than with UNIT_OPT, which was no faster here.
+# Verilator regenerates on every rebuild, because it kept stale output once after a merge changed the RTL.
 LOOPS_VFLAGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_loops -O2 --output-groups 0
+	-Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_loops -O2 --output-groups 0 \
+	--no-skip-identical
 LOOPS_SEED ?= 1
 # --old-rules holds F at 0 and B at 1 or less for an RTL without the floor and loss runs
 LOOPS_ARGS ?=
