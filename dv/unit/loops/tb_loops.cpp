@@ -2120,6 +2120,19 @@ void test_floor_run(Result &r, uint64_t seed) {
   both.refine_windows = 2;
   b.start(9, both, weak, 120);
 
+  // false lock from job 41, so that only the windows of state 1 show it
+  Cfg banded = cfg;
+  banded.freq_th = 0x80000000u;
+  banded.phase_th = 0x7fffffffu;
+  banded.ref_floor = 0x7fffffffu;
+  banded.floor_windows = 1;
+  banded.band(50000);
+  Stim false_lock = strong;
+  false_lock.late[0] = Cx{9000, 0};
+  false_lock.early[0] = Cx{-9000, 0};
+  b.start(10, banded, strong, 140);
+  b.schedule_stimulus(10, 41, false_lock);
+
   // a commit, a soft reset and a probe at job 60, with f at 2 of 3
   Cfg three = cfg;
   three.ref_floor = 0x7fffffffu;
@@ -2195,6 +2208,18 @@ void test_floor_run(Result &r, uint64_t seed) {
           "floor before the limit in state 1", 9, 56);
   b.check(at(81) != limit_jobs.end() && at(81)->second.false_lock && at(81)->second.lock_state_after == 0,
           "limit in state 3 after the floor re-seed", 9, 81);
+
+  // channel 10 stays in state 1, re-seeded on the false-lock row ahead of the floor
+  int held_one = 0;
+  for (const auto &[key, x] : b.ch_[10].model_jobs) {
+    if (!x.judged || x.lock_state_before != 1) continue;
+    b.check(x.false_lock && x.lock_state_after == 1, "false lock before the floor in state 1", 10, key.second);
+    held_one++;
+  }
+  auto entry = b.ch_[10].model_jobs.find({1, 40});
+  b.check(entry != b.ch_[10].model_jobs.end() && entry->second.lock_state_after == 1 && entry->second.below_floor,
+          "frequency good before the floor in state 3", 10, 40);
+  b.check(held_one >= 3, "false-lock re-seeds in state 1", 10, uint32_t(held_one));
 
   // f at 2 before job 60, cleared by each action, and three windows more to the re-seed
   for (unsigned c = 6; c < 9; c++) {
