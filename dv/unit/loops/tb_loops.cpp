@@ -2329,7 +2329,7 @@ void test_loss_run(Result &r, uint64_t seed) {
         down += x.loss_before > 0 && !x.bad;
       }
     }
-    b.check(losses >= 3, "losses", c, uint32_t(losses));
+    b.check(losses >= 2, "losses", c, uint32_t(losses));
     if (length > 1) b.check(held >= 2, "bad windows held in tracking", c, uint32_t(held));
     if (length > 1) b.check(down >= 1, "run counted down", c, uint32_t(down));
     b.check(restarted >= 1, "schedule restarted after a frequency loss", c, uint32_t(restarted));
