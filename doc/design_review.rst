@@ -9,7 +9,10 @@ review of the RTL found the control faults in cases 23 to 28. The signed
 false-lock band, the tracking re-seed run and the frequency gain schedule
 were reviewed before their RTL, which added cases 29 to 46. Cases 47 and 48 were worked through the
 rules and showed no fault, and are kept with the tests that cover them. The
-refinement limit was reviewed before its RTL, which added cases 49 to 55. Each row
+refinement limit was reviewed before its RTL, which added cases 49 to 55.
+The floor run and the loss run were reviewed before their RTL, which added
+cases 56 to 62, and cases 63 to 66 were worked through those rules and
+showed no fault. Each row
 gives the failing case, its severity, the fix now in the specification, and
 the test or run that covers it. The status of each
 covering test in the current tree is listed in the README.
@@ -377,8 +380,10 @@ covering test in the current tree is listed in the README.
      - A locked channel that loses lock on one window with a low ``c_ref``
        runs the whole schedule again.
      - medium
-     - None. The cost is stated.
-     - ``test-top`` ``frequency_step``
+     - The loss run ``loss_windows`` (cases 56 to 66) ends tracking only
+       after a run of bad windows, and only a run whose last window is not
+       frequency good returns to state 0.
+     - ``test-top`` ``frequency_step``, ``unit-loops`` ``loss_run``
    * - 45
      - A band placed around a locked bias can show false lock on noise in
        about half its windows, and the noise-only results were measured
@@ -462,3 +467,93 @@ covering test in the current tree is listed in the README.
      - low
      - Bits 23:20 read back as written.
      - ``unit-apb-regs`` register read-back
+   * - 56
+     - The loop settings gave no ``REF_FLOOR``, ``floor_windows`` or
+       ``loss_windows`` for any mode, so neither the noncoherent 3RC wait at
+       a false point nor the losses of coherent 2RC at 10 dB could be
+       checked.
+     - high
+     - The loop settings give the three values per mode and build with the
+       tuning runs that chose them.
+     - ``target-false-lock-rtl``, ``test-top`` ``ber_2rc_h14``,
+       ``unit-signal``
+   * - 57
+     - Noise-only ``c_ref`` grows with the noise power (about -78 per symbol
+       at 0 dB), and ``c_ref`` scales with the input level, so a fixed floor
+       between a slipping carrier and a false point is crossed by strong
+       noise or by a slipping carrier at a high input level.
+     - medium
+     - The floor is stated as an absolute level for the input level of the
+       loop settings, a crossing without false lock costs a timing pull-in
+       only, and the loop settings give the noise power at which noise
+       crosses the floor. A noise-only channel re-seeded by the floor still
+       never reaches tracking.
+     - ``test-top`` ``noise_only_3rc``, ``unit-signal`` ``noise_3rc``
+   * - 58
+     - With the floor judged in state 3 alone, a false point whose window
+       in state 1 falls below the floor goes to state 0, which clears the
+       runs, and can cycle through states 3, 1 and 0 for ever.
+     - medium
+     - ``f`` is counted over states 3 and 1, and state 1 has a floor row
+       ahead of its return to state 0. A false point whose ``c_ref``
+       alternates between frequency good and below the floor still passes
+       through state 0 unless ``F`` is 1, which the 3RC loop settings use.
+     - ``unit-loops`` ``floor_run``, ``unit-model`` floor rows
+   * - 59
+     - With ``F = 0`` the floor run still counted and overflowed its 2 bits.
+     - low
+     - ``f`` saturates at 3 and ``f + 1`` is compared with ``F`` without
+       overflow.
+     - ``unit-model`` floor counters, ``unit-loops`` random scenarios
+   * - 60
+     - The register text read as if a run fell to zero on one window
+       without its condition, and it grouped the refinement limit with the
+       up and down runs.
+     - low
+     - A run counts down by one, not below zero, and the text names the
+       false-lock, floor and loss runs only.
+     - ``unit-loops`` ``floor_run`` and ``loss_run``
+   * - 61
+     - The loss and floor bounds did not say that a commit clears the runs,
+       so a lost channel that is sent commits more often than ``B`` windows
+       stays in tracking.
+     - low
+     - The bounds assume no commit after the loss starts, and every commit
+       clears the runs.
+     - ``test-top`` ``interrupted_runs``, ``unit-loops`` commit scenarios
+   * - 62
+     - The interface's commit row and the acquisition text still described
+       the old single-window loss and the false-lock run alone.
+     - low
+     - Both now name the floor and loss runs.
+     - ``unit-apb-regs`` ``LOCK_WINDOW`` and ``REF_FLOOR`` read-back
+   * - 63
+     - A locked channel at 10 dB whose ``c_ref`` has a heavy lower tail
+       (noncoherent GMSK, 0.1 % of windows below 144 per symbol; coherent
+       2RC, about 3 % of windows bad).
+     - none
+     - None needed. With ``B = 2`` a loss needs a net run of two bad
+       windows.
+     - ``test-top`` ``ber_2rc_h14``, ``unit-loops`` ``loss_run``
+   * - 64
+     - A carrier step after the schedule in tracking, and a slipping carrier
+       in state 3.
+     - none
+     - None needed. Every window is bad and the loss comes at the ``B``-th,
+       to state 0 when ``c_ref`` is below the frequency threshold. A
+       slipping carrier stays above the floor, and a floor re-seed keeps the
+       word, the schedule and the phase loop.
+     - ``test-top`` ``frequency_step``, ``unit-loops`` ``loss_run``
+   * - 65
+     - A commit or a soft reset in the middle of a floor run or a loss run.
+     - none
+     - None needed. Both clear ``f`` and ``b``, and a soft reset starts a
+       context.
+     - ``test-top`` ``interrupted_runs``, ``unit-loops`` ``floor_run`` and
+       ``loss_run``
+   * - 66
+     - The S-curve probe during a floor run or a loss run.
+     - none
+     - None needed. The probe's commit clears the runs and the monitor is
+       frozen while it runs.
+     - ``test-top`` ``interrupted_runs``, ``unit-loops`` probe scenarios
