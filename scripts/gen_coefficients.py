@@ -41,6 +41,10 @@ LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3
 # reseed_windows, where given, is the run of false-lock windows that re-seeds
 # from tracking, otherwise 1. refine_windows is the number of judged windows
 # in states 3 and 1 after which a channel is re-seeded back to state 0.
+# floor_level, where given, is the c_ref per symbol at or below which a window
+# in state 3 is below the floor, and floor_windows the run of such windows that
+# re-seeds, otherwise the floor is off. loss_windows, where given, is the run
+# of bad windows that ends tracking, otherwise 1.
 # schedule, where given, is the frequency gain schedule (steps, step_shift,
 # length_shift, step_length), otherwise none.
 # phase2, where given, replaces phase for the second-order gains. jump, where
@@ -719,6 +723,9 @@ def build_mode(name, outdir, log):
                  "false-lock windows in a row that re-seed from tracking (LOCK_WINDOW bits 17:16); "
                  "refine_windows the judged windows in states 3 and 1 after which a channel is re-seeded "
                  "back to state 0, 0 for no limit (LOCK_WINDOW bits 23:20); "
+                 "ref_floor the signed REF_FLOOR register value for the window (0x80000000 for none) and "
+                 "floor_windows the windows below it in state 3 that re-seed, 0 for off (LOCK_WINDOW bits 19:18); "
+                 "loss_windows the bad windows that end tracking (LOCK_WINDOW bits 25:24); "
                  "freq_schedule the FREQ_SCHEDULE register value; reseed_jump in input samples (16 fraction "
                  "bits); *_nc keys for the noncoherent build, whose "
                  "frequency loop runs on vq in states 1 and 2 at the tracking gain, which gives it "
@@ -819,6 +826,9 @@ def build_mode(name, outdir, log):
         lines.append("threshold_false_low%s %s" % (suffix, register_text(low)))
         lines.append("reseed_windows%s %d" % (suffix, tuning.get("reseed_windows", 1)))
         lines.append("refine_windows%s %d" % (suffix, tuning["refine_windows"]))
+        lines.append("ref_floor%s %s" % (suffix, level(tuning.get("floor_level"), window)))
+        lines.append("floor_windows%s %d" % (suffix, tuning.get("floor_windows", 0)))
+        lines.append("loss_windows%s %d" % (suffix, tuning.get("loss_windows", 1)))
         lines.append("freq_schedule%s 0x%08x" % (suffix, freq_schedule(tuning.get("schedule"))))
 
     write_profile(os.path.join(outdir, "profile_%s.txt" % name), words, name)

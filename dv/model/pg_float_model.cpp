@@ -201,6 +201,16 @@ FloatConfig float_config(const LoopSettings& loop, int sps, bool second_order, b
   c.refine_windows = loop.has(refine) ? static_cast<int>(loop.number(refine)) : 0;
   if (c.refine_windows < 0 || c.refine_windows > 15) throw std::runtime_error("refine_windows out of range");
 
+  // files without the floor and loss keys keep both rules at their reset behaviour
+  const std::string floor = "ref_floor" + build;
+  c.ref_floor = loop.has(floor) ? as_signed(loop.number(floor)) : -2147483648.0;
+  const std::string floor_run = "floor_windows" + build;
+  c.floor_windows = loop.has(floor_run) ? static_cast<int>(loop.number(floor_run)) : 0;
+  if (c.floor_windows < 0 || c.floor_windows > 3) throw std::runtime_error("floor_windows out of range");
+  const std::string loss = "loss_windows" + build;
+  c.loss_windows = loop.has(loss) ? static_cast<int>(loop.number(loss)) : 1;
+  if (c.loss_windows < 0 || c.loss_windows > 3) throw std::runtime_error("loss_windows out of range");
+
   const std::string schedule_key = "freq_schedule" + build;
   auto schedule = static_cast<uint32_t>(loop.has(schedule_key) ? loop.number(schedule_key) : 0.0);
   c.freq_steps = static_cast<int>(schedule & 7);
@@ -437,9 +447,15 @@ void FloatModel::run_job(double position, int64_t highest) {
       bool timing_good = std::fabs(sum_timing_) < config_.timing_threshold;
       bool false_lock =
           (sum_monitor_ >= config_.false_high || sum_monitor_ <= config_.false_low) && timing_good;
+      const bool below_floor = sum_reference_ <= config_.ref_floor;
+      const bool bad = !frequency_good || !timing_good || !phase_good;
       const int needed = std::max(config_.reseed_windows, 1);
       const bool at_limit = config_.refine_windows != 0 && refine_run_ + 1 >= config_.refine_windows;
+      const bool floor_run_out = config_.floor_windows != 0 && floor_run_ + 1 >= config_.floor_windows;
+      const bool loss_run_out = loss_run_ + 1 >= std::max(config_.loss_windows, 1);
       int run = 0;
+      int floor_run = 0;
+      int loss_run = 0;
       if (lock_ == 0) {
         if (schedule_complete()) lock_ = 3;
       } else if (lock_ == 3) {
@@ -450,6 +466,11 @@ void FloatModel::run_job(double position, int64_t highest) {
           reseed = true;
         } else if (frequency_good) {
           lock_ = 1;
+        } else if (below_floor && floor_run_out) {
+          reseed = true;
+          ++floor_reseeds_;
+        } else {
+          floor_run = below_floor ? floor_run_ + 1 : std::max(floor_run_ - 1, 0);
         }
       } else if (lock_ == 1) {
         if (false_lock) {
@@ -470,17 +491,17 @@ void FloatModel::run_job(double position, int64_t highest) {
           reseed = true;
           ++loss_events_;
           lock_ = 1;
-        } else if (!frequency_good) {
+        } else if (bad && loss_run_out) {
           ++loss_events_;
-          lock_ = 0;
-        } else if (!timing_good || !phase_good) {
-          ++loss_events_;
-          lock_ = 1;
+          lock_ = frequency_good ? 1 : 0;
         } else {
           run = false_lock ? false_run_ + 1 : std::max(false_run_ - 1, 0);
+          loss_run = bad ? loss_run_ + 1 : std::max(loss_run_ - 1, 0);
         }
       }
       false_run_ = run;
+      floor_run_ = floor_run & 3;
+      loss_run_ = loss_run & 3;
       const bool refining = (state == 3 || state == 1) && (lock_ == 3 || lock_ == 1);
       refine_run_ = refining ? std::min(refine_run_ + 1, 15) : 0;
       if (lock_ == 0 && state != 0) {

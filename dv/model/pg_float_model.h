@@ -68,6 +68,9 @@ struct FloatConfig {
   double false_low = -2147483648.0;
   int reseed_windows = 1;
   int refine_windows = 0;  // 0 sets no limit
+  double ref_floor = -2147483648.0;
+  int floor_windows = 0;  // 0 turns the floor off
+  int loss_windows = 1;
   double reseed_jump = 0.0;  // input samples
 
   // frequency gain schedule of state 0, FREQ_SCHEDULE fields
@@ -130,6 +133,7 @@ class FloatModel {
   uint64_t false_locks() const { return false_locks_; }
   int schedule_step() const { return schedule_step_; }
   int refine_run() const { return refine_run_; }
+  uint64_t floor_reseeds() const { return floor_reseeds_; }
 
  private:
   struct LoopOut {
@@ -185,6 +189,8 @@ class FloatModel {
   uint64_t schedule_count_ = 0;
   int false_run_ = 0;
   int refine_run_ = 0;
+  int floor_run_ = 0;
+  int loss_run_ = 0;
   double sum_reference_ = 0.0;
   double sum_timing_ = 0.0;
   double sum_phase_ = 0.0;
@@ -195,6 +201,7 @@ class FloatModel {
   uint64_t lock_events_ = 0;
   uint64_t loss_events_ = 0;
   uint64_t false_locks_ = 0;
+  uint64_t floor_reseeds_ = 0;
 
   std::vector<FloatDecision> decisions_;
   std::vector<FloatTrace> traces_;
