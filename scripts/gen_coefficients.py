@@ -62,7 +62,7 @@ TUNING = {
     "2rc_h14": dict(
         coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=256,
                       freq_level=75, phase_level=1200, timing_limit=0.1, false_level=None, schedule=(1, 3, 0, 300),
-                      refine_windows=15),
+                      refine_windows=15, loss_windows=2),
         # The noncoherent TED has a second stable zero near -0.37 symbol. With pulses 0 to 2
         # in the TED that zero sits where the monitor on pulse 0 is not zero, so the monitor
         # sees it, and a half-symbol jump lands in the pull-in range of the true zero.
@@ -72,7 +72,10 @@ TUNING = {
         # bandwidths are lower and the window is longer than for GMSK.
         noncoherent=dict(timing=(1e-2, 1e-3), freq=(1e-3, 2e-4), window=1792,
                          freq_level=100, timing_limit=0.0043, false_band=(40, -28), reseed_windows=3, jump=0.5,
-                         refine_windows=15)),
+                         refine_windows=15, loss_windows=2)),
+    # A timing false lock of 3RC waits in state 3 at a c_ref of -90 to -125 per symbol,
+    # below noise and a slipping carrier, so one window at or below -90 re-seeds it.
+    # A 2RC channel in tracking has rare windows with a low c_ref, so its loss needs two.
     # The false-lock monitor of 3RC needs pulse 1 and a long window. The 3RC FDD
     # jitters by 0.09 cycles per symbol at 5e-3 from its own pattern noise, far
     # beyond the pull-in of the phase loop, so it runs at 2e-5 in every state and
@@ -82,10 +85,11 @@ TUNING = {
     "3rc_h12": dict(
         coherent=dict(timing=(2e-2, 1e-3), freq=(2e-5, 2e-5), phase=(4e-2, 1e-2), phase2=(2e-2, 1e-2),
                       window=4096,
-                      freq_level=8, phase_level=9500, timing_limit=0.1, false_level=80, refine_windows=15),
+                      freq_level=8, phase_level=9500, timing_limit=0.1, false_level=80, refine_windows=15,
+                      floor_level=-90, floor_windows=1),
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(2e-5, 2e-5), window=4096,
                          freq_level=2, timing_limit=0.1, false_band=(45, -60), reseed_windows=3,
-                         refine_windows=15)),
+                         refine_windows=15, floor_level=-90, floor_windows=1)),
 }
 
 # Weight of the quadrature parts of c_ref and c_phase, 3 fraction bits. For
