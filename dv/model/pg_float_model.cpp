@@ -469,12 +469,14 @@ void FloatModel::run_job(double position, int64_t highest) {
         } else if (below_floor && floor_run_out) {
           reseed = true;
           ++floor_reseeds_;
-        } else {
-          floor_run = below_floor ? floor_run_ + 1 : std::max(floor_run_ - 1, 0);
         }
       } else if (lock_ == 1) {
         if (false_lock) {
           reseed = true;
+        } else if (below_floor && floor_run_out) {
+          reseed = true;
+          ++floor_reseeds_;
+          lock_ = 3;
         } else if (!frequency_good) {
           lock_ = 0;
         } else if (timing_good && phase_good) {
@@ -500,10 +502,12 @@ void FloatModel::run_job(double position, int64_t highest) {
         }
       }
       false_run_ = run;
-      floor_run_ = floor_run & 3;
-      loss_run_ = loss_run & 3;
+      loss_run_ = loss_run;
       const bool refining = (state == 3 || state == 1) && (lock_ == 3 || lock_ == 1);
       refine_run_ = refining ? std::min(refine_run_ + 1, 15) : 0;
+      if (refining && !reseed)
+        floor_run = below_floor ? std::min(floor_run_ + 1, 3) : std::max(floor_run_ - 1, 0);
+      floor_run_ = floor_run;
       if (lock_ == 0 && state != 0) {
         schedule_step_ = 0;
         schedule_count_ = 0;
