@@ -86,6 +86,19 @@ class LoopFile {
   std::map<std::string, std::string> values_;
 };
 
+int32_t as_signed(uint32_t word) { return int32_t(word); }
+
+// floor and loss runs of the loop file, the floor scaled from the file's window to the receiver's
+void apply_runs(const LoopFile &loop, const std::string &suffix, uint64_t file_window, Config &config) {
+  const uint32_t floor_run = loop.number("floor_windows" + suffix);
+  const uint32_t loss_run = loop.number("loss_windows" + suffix);
+  const uint32_t floor = loop.number("ref_floor" + suffix);
+  const uint64_t window = config.reg[REG_LOCK_WINDOW] & 0xFFFF;
+  config.reg[REG_LOCK_WINDOW] |= (floor_run << 18) | (loss_run << 24);
+  config.reg[REG_REF_FLOOR] =
+      floor == 0x80000000u ? floor : uint32_t(int64_t(as_signed(floor)) * int64_t(window) / int64_t(file_window));
+}
+
 // timing loop at B_tau T_s = 5e-3 in every state, first-order phase loop, no frequency loop
 Config receiver(const LoopFile &loop) {
   Config config;
@@ -110,6 +123,31 @@ Config receiver(const LoopFile &loop) {
   config.reg[REG_FALSE_HIGH] = uint32_t(kFalseMagnitude);
   config.reg[REG_FALSE_LOW] = uint32_t(-kFalseMagnitude);
   config.reg[REG_RESEED_JUMP] = kReseedJump;
+  apply_runs(loop, "", file_window, config);
+  return config;
+}
+
+// the noncoherent build takes every monitor setting from the loop file, as the RTL target does
+Config receiver_nc(const LoopFile &loop) {
+  Config config;
+  config.reg[REG_CTRL] = 1 | (loop.number("detect_mask") << 4) | (loop.number("ted_mask_nc") << 8) |
+                         (loop.number("ped_mask") << 12) | (loop.number("fdd_pulse") << 16) |
+                         (loop.number("monitor_pulse") << 18) | (loop.number("bm_shift_nc") << 24);
+  config.reg[REG_SYMRATE] = 8000;
+  config.reg[REG_SPS] = 0x4000;
+  config.reg[REG_GAIN_TIMING_ACQ] = loop.number("gain_timing_nc_bt0.005_sps4");
+  config.reg[REG_GAIN_TIMING_TRK] = loop.number("gain_timing_nc_bt0.005_sps4");
+  const uint32_t window = loop.number("lock_window_nc");
+  config.reg[REG_LOCK_WINDOW] =
+      window | (loop.number("reseed_windows_nc") << 16) | (loop.number("refine_windows_nc") << 20);
+  config.reg[REG_FREQ_THRESHOLD] = loop.number("threshold_freq_nc");
+  config.reg[REG_TIMING_THRESHOLD] = loop.number("threshold_timing_nc");
+  config.reg[REG_PHASE_THRESHOLD] = loop.number("threshold_phase_nc");
+  config.reg[REG_FALSE_HIGH] = loop.number("threshold_false_high_nc");
+  config.reg[REG_FALSE_LOW] = loop.number("threshold_false_low_nc");
+  config.reg[REG_RESEED_JUMP] = loop.number("reseed_jump_nc_sps4");
+  config.reg[REG_FREQ_SCHEDULE] = loop.number("freq_schedule_nc");
+  apply_runs(loop, "_nc", window, config);
   return config;
 }
 
@@ -141,17 +179,17 @@ BitErrors count_errors(const std::vector<uint8_t> &received, const std::vector<i
   return best;
 }
 
-void measure() {
+void measure(bool coherent) {
   const Profile profile = read_profile(cases_dir + "/profile_3rc_h12.txt");
   const LoopFile loop(cases_dir + "/loop_3rc_h12.txt");
-  const Config config = receiver(loop);
-  std::printf("  quaternary 3RC h = 1/2, Es/N0 %.0f dB, %llu symbols a run, lock deadline %lld symbols\n", kEsN0,
-              (unsigned long long)kSymbols, (long long)kDeadline);
+  const Config config = coherent ? receiver(loop) : receiver_nc(loop);
+  std::printf("  %s build, quaternary 3RC h = 1/2, Es/N0 %.0f dB, %llu symbols a run, lock deadline %lld symbols\n",
+              coherent ? "coherent" : "noncoherent", kEsN0, (unsigned long long)kSymbols, (long long)kDeadline);
   std::printf("  CTRL 0x%08x, LOCK_WINDOW 0x%08x, TIMING_THRESHOLD %u, PHASE_THRESHOLD %u, FALSE_HIGH %d, "
-              "FALSE_LOW %d, RESEED_JUMP 0x%x\n",
+              "FALSE_LOW %d, RESEED_JUMP 0x%x, REF_FLOOR %d\n",
               config.reg[REG_CTRL], config.reg[REG_LOCK_WINDOW], config.reg[REG_TIMING_THRESHOLD],
               config.reg[REG_PHASE_THRESHOLD], config.false_high(), config.false_low(),
-              config.reg[REG_RESEED_JUMP]);
+              config.reg[REG_RESEED_JUMP], config.ref_floor());
 
   Xoshiro256 offsets(2026);
   int good = 0;
@@ -168,7 +206,7 @@ void measure() {
     s.es_n0_db = kEsN0;
     s.seed = 9100 + uint64_t(k);
     CpmModulator source(s);
-    ChannelModel model(true, config, profile);
+    ChannelModel model(coherent, config, profile);
     model.set_trace(true);
     while (model.jobs() < kSymbols) {
       const IqSample sample = source.next();
@@ -211,7 +249,8 @@ void measure() {
   std::snprintf(detail, sizeof detail,
                 "%d of %d runs locked correctly within %lld symbols with BER below %.0e after lock (need %d)", good,
                 kRuns, (long long)kDeadline, kBerLimit, kNeeded);
-  check(good >= kNeeded, "false_lock", std::string(detail) + (misses.empty() ? ", no misses" : ", misses:" + misses));
+  check(good >= kNeeded, coherent ? "false_lock" : "false_lock_nc",
+        std::string(detail) + (misses.empty() ? ", no misses" : ", misses:" + misses));
 }
 
 }  // namespace
@@ -227,10 +266,12 @@ int main(int argc, char **argv) {
     }
   }
   const auto started = std::chrono::steady_clock::now();
-  try {
-    measure();
-  } catch (const std::exception &e) {
-    check(false, "false_lock", std::string("exception: ") + e.what());
+  for (bool coherent : {true, false}) {
+    try {
+      measure(coherent);
+    } catch (const std::exception &e) {
+      check(false, coherent ? "false_lock" : "false_lock_nc", std::string("exception: ") + e.what());
+    }
   }
   std::printf("  %.1f s\n", std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count());
   std::printf("%d passed, %d failed\n", passed, failed);
