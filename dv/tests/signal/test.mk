@@ -29,3 +29,33 @@ signal-refine-stays: $(SIGNAL_BUILD)/refine_stays
 	$(SIGNAL_BUILD)/refine_stays dv/tests/cases coherent 3rc_h12 20
 	$(SIGNAL_BUILD)/refine_stays dv/tests/cases noncoherent 2rc_h14 20
 	$(SIGNAL_BUILD)/refine_stays dv/tests/cases noncoherent 3rc_h12 20
+
+.PHONY: signal-lock-rules
+
+$(SIGNAL_BUILD)/lock_rules: dv/tests/signal/lock_rules.cpp dv/tb/cpm_modulator.cpp dv/model/pg_float_model.cpp $(SIGNAL_HEADERS)
+	@mkdir -p $(SIGNAL_BUILD)
+	$(CXX) $(SIGNAL_CXXFLAGS) -Idv/tb -Idv/model -o $@ dv/tests/signal/lock_rules.cpp dv/tb/cpm_modulator.cpp dv/model/pg_float_model.cpp
+
+# Floor and loss runs in the double-precision model on tuning seeds, each run without the rules
+# (--before) and with the loop file's settings. About 15 minutes on one core.
+LOCK_RULES := $(SIGNAL_BUILD)/lock_rules
+LOCK_RULES_CASES := --cases dv/tests/cases
+
+signal-lock-rules: $(LOCK_RULES)
+	for rules in --before ""; do \
+		for build in "" --noncoherent; do \
+			$(LOCK_RULES) falselock $(LOCK_RULES_CASES) $$build $$rules --seeds 9320 --count 160 || exit 1; \
+			$(LOCK_RULES) noise $(LOCK_RULES_CASES) $$build $$rules --seeds 9520 --count 4 --symbols 200000 \
+				--levels 0,2,10,12,20 || exit 1; \
+			for mode in gmsk 2rc_h14 3rc_h12; do for esn0 in 10 12; do \
+				$(LOCK_RULES) hold $(LOCK_RULES_CASES) --mode $$mode $$build $$rules --esn0 $$esn0 --seeds 9800 \
+					--count 40 || exit 1; \
+			done; done; \
+			$(LOCK_RULES) hold $(LOCK_RULES_CASES) --mode 2rc_h14 $$build $$rules --esn0 10 --seeds 9800 --count 40 \
+				--step 0.1 || exit 1; \
+			for esn0 in 10 12 20; do for offset in 0 1e-3 3e-3 1e-2 3e-2 0.1; do \
+				$(LOCK_RULES) acquire $(LOCK_RULES_CASES) $$build $$rules --esn0 $$esn0 --step $$offset --seeds 9700 \
+					--count 80 || exit 1; \
+			done; done; \
+		done; \
+	done
