@@ -798,6 +798,14 @@ reported lock within 20,000 symbols, even with a threshold of zero. The timing
 thresholds allow a mean timing error of 0.1 symbol, except in noncoherent 2RC
 (0.0043 symbol).
 
+The floor of 3RC is -90 per symbol in both builds (``REF_FLOOR``
+``0xFFFA6000`` for the window of 4,096 symbols) with ``floor_windows`` 1.
+Noise alone first crosses it at a noise power between those of Es/N0 2 dB
+and 0 dB (see Quaternary 3RC). GMSK and 2RC have no false point that the
+floor could tell apart and leave it off (``0x80000000``, ``floor_windows``
+0). ``loss_windows`` is 2 in both builds of 2RC and 1 in GMSK and 3RC, whose
+channels in tracking showed few or no false losses (see Loss of lock).
+
 Timing false lock in noncoherent 2RC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -996,8 +1004,53 @@ stayed below 51 per symbol against a timing threshold of 2,939. Under the
 conditions of the false-lock target, 197 of 200 runs locked correctly with a
 false-lock threshold of either 150,000 or 327,680.
 
+The floor ends the waits of those false locks. Under the conditions of the
+false-lock target, a floor of -90 per symbol over one window raised the
+noncoherent build from 151 to 157 of 160 tuning runs and left the coherent
+build at 159, with 42 and 3 floor re-seeds. Floors of -80 and -100 per
+symbol gave 157 and 156 noncoherent runs, and a run of two windows at -80
+or -90 gave 153 and 152. The runs that locked correctly had state-3 windows
+down to -126 per symbol, in the runs examined during a timing pull-in or at
+a false point that the channel later left by itself, where a re-seed costs
+no more than a pull-in.
+
+The floor lies below the other channels of the table at the input level
+that the loop files assume. A carrier slipping by 3e-2 or 0.1 cycles per
+symbol gave state-3 windows down to -101 per symbol at 10 dB. In 1,440
+acquisition runs of each build, counted as in the table above at 10, 12
+and 20 dB from offsets of 0, 1e-3, 3e-3, 1e-2, 3e-2 and 0.1 cycles per
+symbol (80 runs at each point), the floor re-seeded 7 times in the coherent
+build and 21 times in the noncoherent build, and the number of runs that
+counted changed by at most one at any point. Noise-only ``c_ref`` grows
+with the noise power and reaches the floor at about the power of Es/N0
+0 dB.
+
+======================  ====================  ====================  ====================
+noise power, Es/N0      mean ``c_ref``,       lowest window,        floor re-seeds,
+                        coherent,             coherent,             coherent,
+                        noncoherent           noncoherent           noncoherent
+======================  ====================  ====================  ====================
+0 dB                    -76, -69              -128, -108            32, 13 of 180
+2 dB                    -50, -43              -76, -72              none
+10 dB                   -7.8, -7.2            -11.6, -12.0          none
+12 dB                   -5.1, -4.5            -8.3, -7.5            none
+20 dB                   -0.8, -0.7            -1.2, -1.1            none
+======================  ====================  ====================  ====================
+
+These are per symbol over the windows judged in state 3 of four runs of
+200,000 symbols at each power, with the floor on. A re-seeded noise-only
+channel stays in state 3, and no run reported a lock event.
+
+The floor and loss figures of this section and of Loss of lock were
+measured by ``make signal-lock-rules`` on seeds 9320 to 9479 (false-lock
+conditions), 9520 to 9523 (noise only), 9700 to 9779 (acquisition) and 9800
+to 9839 (tracking). With the floor, ``make target-false-lock`` locks 20 of
+20 coherent runs as before and 19 of 20 noncoherent runs (9117 late),
+against 18 of 20 with the floor off (9105 not locked, 9117 late).
+
 The 3RC settings were chosen in the double-precision model on seeds 9000 to
-9079, 9120 to 9319, 9500 to 9519 (noise only) and 9700 to 9779.
+9079, 9120 to 9319, 9320 to 9479, 9500 to 9523 (noise only), 9700 to 9779
+and 9800 to 9839.
 
 Quaternary acquisition from a quarter of the symbol rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1061,8 +1114,9 @@ The first eleven rows were measured by ``make unit-signal`` (checks
 ``acquire_gmsk``, ``acquire_gmsk_nc``, ``pull_in_gmsk``,
 ``lock_point_2rc_nc``, ``acquire_2rc_nc``, ``hold_2rc_nc``, ``acquire_3rc``,
 ``acquire_3rc_nc``, ``noise_3rc``, ``noise_3rc_nc``, ``hold_3rc`` and
-``hold_3rc_nc``). The other rows are tuning runs in the double-precision
-model that no make target repeats.
+``hold_3rc_nc``). They are the same with the floor and loss runs of the
+loop files as with both rules off. The other rows are tuning runs in the
+double-precision model that no make target repeats.
 
 =============================================  ==================  ===========
 run                                            result              seeds
@@ -1142,8 +1196,9 @@ quarter of the symbol rate (seeds 9120 to 9159).
 Loss of lock
 ~~~~~~~~~~~~
 
-A loss that persists is reported within ``(B + 1) W + 9`` jobs. The
-figures of this section were measured with ``B = 1``. In GMSK tracking
+A loss that persists is reported within ``(B + 1) W + 9`` jobs. The GMSK
+figures of this section were measured with ``B = 1``, which the GMSK loop
+file keeps. In GMSK tracking
 at Es/N0 10 dB a frequency step of 0.004 to 1.0 cycles per symbol was
 reported within that bound in every run (20 runs at each of 0.004, 0.005,
 0.01, 0.02, 0.05, 0.15, 0.25, 0.3, 0.4, 0.45, 0.75 and 1.0), except
@@ -1158,6 +1213,41 @@ so no phase step is reported in every run. These phase-step figures are of
 the coherent build. The noncoherent build has no carrier phase to lose. Its
 per-state references take up a phase step within about eight symbols, so a
 phase step is never reported as a loss there and its decisions stay right.
+
+A locked channel whose sums leave their range in a rare window keeps
+tracking when ``B`` is 2. The following channels acquired with the loop
+file's settings from a timing offset within 0.2 symbol, a uniform carrier
+phase and a carrier offset of 1e-3 cycles per symbol (none in 3RC), and the
+table gives the losses in the windows judged in tracking during 40 runs of
+36,000 symbols at each point, first with ``B = 1`` and then with the loop
+file's ``B``.
+
+=================  ===  ============  ============  ============  ============
+mode, build        B    10 dB,        10 dB, with   12 dB,        12 dB, with
+                        ``B = 1``     ``B``         ``B = 1``     ``B``
+=================  ===  ============  ============  ============  ============
+GMSK coherent      1    0 in 5,364    0 in 5,364    0 in 5,370    0 in 5,370
+GMSK noncoherent   1    1 in 5,356    1 in 5,356    1 in 5,374    1 in 5,374
+2RC coherent       2    106 in 3,491  4 in 4,860    13 in 4,912   1 in 5,039
+2RC noncoherent    2    14 in 597     0 in 611      6 in 631      0 in 637
+3RC coherent       1    1 in 161      1 in 161      0 in 184      0 in 184
+3RC noncoherent    1    0 in 142      0 in 142      0 in 164      0 in 164
+=================  ===  ============  ============  ============  ============
+
+A loss in 2RC does not make every window bad, so it can take longer than
+``(B + 1) W + 9`` jobs. After a frequency step of 0.1 cycles per symbol in
+tracking at 10 dB, some windows stay frequency good and timing good. In
+the coherent build the step was reported in 40 of 40 runs, 31 of them
+within ``3 W + 9`` (777 jobs) and all within 1,352 jobs. With ``B = 1`` the
+27 runs that were in tracking at the step reported it, 23 of them within
+``2 W + 9`` and all within 584 jobs. In the noncoherent build, whose
+``c_ref`` can stay above the frequency threshold while the carrier slips
+(see Frequency acquisition in noncoherent 2RC), 37 of 39 runs reported the
+step, 26 of them within ``3 W + 9`` (5,385 jobs) and all within 10,056
+jobs, and the other two stayed in tracking to the end of the run, about
+12,000 symbols after the step. With ``B = 1`` all 39 reported it, 32 within
+``2 W + 9`` and all within 6,472 jobs. The runs used seeds 9800 to 9839,
+and ``make signal-lock-rules`` repeats them.
 
 Noncoherent build
 -----------------

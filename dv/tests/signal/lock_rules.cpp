@@ -271,9 +271,21 @@ void hold(const Options& o) {
                 static_cast<unsigned long long>(before), static_cast<unsigned long long>(model.false_locks()),
                 static_cast<unsigned long long>(model.floor_reseeds()), model.lock_state(),
                 o.step == 0.0 ? "\n" : "");
-    if (o.step != 0.0)
-      std::printf(", step %s, loss %lld jobs after it\n", tracking_at_step ? "in tracking" : "outside tracking",
-                  static_cast<long long>(first_loss));
+    if (o.step != 0.0) {
+      // windows judged in tracking after the step, f not frequency good, t not timing good, p not phase good
+      std::string marks;
+      for (const auto& w : model.windows()) {
+        if (w.job < step_at || w.lock != 2) continue;
+        std::string mark;
+        if (w.reference < c.freq_threshold) mark += "f";
+        if (std::fabs(w.timing) >= c.timing_threshold) mark += "t";
+        if (c.coherent && w.phase < c.phase_threshold) mark += "p";
+        marks += " " + (mark.empty() ? std::string("ok") : mark);
+      }
+      std::printf(", step %s, loss %lld jobs after it, windows in tracking after it%s\n",
+                  tracking_at_step ? "in tracking" : "outside tracking", static_cast<long long>(first_loss),
+                  marks.c_str());
+    }
   }
   std::printf("hold %s %s %.0f dB: %llu false losses in %llu windows judged in tracking, lowest c_ref %.1f per symbol, "
               "%llu floor re-seeds",
