@@ -1110,12 +1110,13 @@ The same conditions are measured on the RTL by
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The first eleven rows were measured by ``make unit-signal`` (checks
+The first twelve rows were measured by ``make unit-signal`` (checks
 ``acquire_gmsk``, ``acquire_gmsk_nc``, ``pull_in_gmsk``,
 ``lock_point_2rc_nc``, ``acquire_2rc_nc``, ``hold_2rc_nc``, ``acquire_3rc``,
-``acquire_3rc_nc``, ``noise_3rc``, ``noise_3rc_nc``, ``hold_3rc`` and
-``hold_3rc_nc``). They are the same with the floor and loss runs of the
-loop files as with both rules off. The other rows are tuning runs in the
+``acquire_3rc_nc``, ``noise_3rc``, ``noise_3rc_nc``, ``hold_3rc``,
+``hold_3rc_nc`` and ``hold_2rc``). The first eleven are the same with the
+floor and loss runs of the loop files as with both rules off. With
+``B = 1`` the channels of ``hold_2rc`` reported 12 losses in 596 windows. The other rows are tuning runs in the
 double-precision model that no make target repeats.
 
 =============================================  ==================  ===========
@@ -1152,6 +1153,9 @@ of 0, 10 and 20 dB, both builds                12 runs             4452
                                                loss in 60 windows
 3RC noncoherent, the same                      12 of 12, no loss   4471 to
                                                in 54 windows       4476
+2RC coherent, loop file settings, Es/N0 10 dB  no loss in 752      4601 to
+from 1e-3 cycles per symbol, 36,000 symbols    windows (at most    4606
+                                               one in 100)
 GMSK coherent, target conditions               199 of 200          9200 to
                                                                    9399
 GMSK noncoherent, target conditions            975 of 1,000        9000 to

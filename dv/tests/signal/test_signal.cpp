@@ -766,6 +766,43 @@ void test_hold_2rc_nc() {
   });
 }
 
+// coherent 2RC acquired with the loop file's settings at 10 dB, where single bad windows were common
+void test_hold_2rc() {
+  run("hold_2rc", [&] {
+    const Mode mode = rc2_mode();
+    FloatProfile p = load_float_profile(profile_path(mode.name));
+    LoopSettings loop(loop_path(mode.name));
+    const FloatConfig c = float_config(loop, 4, true, true);
+
+    const uint64_t symbols = 36000;
+    uint64_t windows = 0, losses = 0;
+    for (uint64_t seed = 4601; seed <= 4606; ++seed) {
+      Xoshiro256 draw(seed);
+      CpmSettings s = rc2_signal(10.0, seed);
+      s.timing_offset = 0.4 * (draw.uniform() - 0.5);
+      s.phase_offset = 2.0 * 3.14159265358979 * draw.uniform();
+      s.freq_offset = 1e-3;
+      CpmModulator source(s);
+      FloatModel model(p, c);
+      feed(model, source, 4 * symbols);
+      uint64_t tracking = 0;
+      for (const auto& w : model.windows()) tracking += w.lock == 2;
+      windows += tracking;
+      losses += model.loss_events();
+      std::printf("  seed %llu: %llu windows in tracking, %llu lock events, %llu losses, state %d\n",
+                  static_cast<unsigned long long>(seed), static_cast<unsigned long long>(tracking),
+                  static_cast<unsigned long long>(model.lock_events()),
+                  static_cast<unsigned long long>(model.loss_events()), model.lock_state());
+    }
+    char detail[200];
+    std::snprintf(detail, sizeof detail,
+                  "%llu losses in %llu windows judged in tracking (need at most one in 100 and at least 300 "
+                  "windows), loss_windows %d, Es/N0 10 dB",
+                  static_cast<unsigned long long>(losses), static_cast<unsigned long long>(windows), c.loss_windows);
+    check(windows >= 300 && losses * 100 <= windows, "hold_2rc", detail);
+  });
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -785,6 +822,7 @@ int main(int argc, char** argv) {
   test_hold_3rc();
   test_acquire_2rc_nc();
   test_hold_2rc_nc();
+  test_hold_2rc();
   std::printf("%d known issues failed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;
