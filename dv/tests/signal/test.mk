@@ -37,7 +37,7 @@ $(SIGNAL_BUILD)/lock_rules: dv/tests/signal/lock_rules.cpp dv/tb/cpm_modulator.c
 	$(CXX) $(SIGNAL_CXXFLAGS) -Idv/tb -Idv/model -o $@ dv/tests/signal/lock_rules.cpp dv/tb/cpm_modulator.cpp dv/model/pg_float_model.cpp
 
 # Floor and loss runs in the double-precision model on tuning seeds, each run without the rules
-# (--before) and with the loop file's settings. About 15 minutes on one core.
+# (--before) and with the loop file's settings. About 18 minutes on one core.
 LOCK_RULES := $(SIGNAL_BUILD)/lock_rules
 LOCK_RULES_CASES := --cases dv/tests/cases
 
