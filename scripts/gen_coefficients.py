@@ -41,6 +41,10 @@ LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3
 # reseed_windows, where given, is the run of false-lock windows that re-seeds
 # from tracking, otherwise 1. refine_windows is the number of judged windows
 # in states 3 and 1 after which a channel is re-seeded back to state 0.
+# floor_level, where given, is the c_ref per symbol at or below which a window
+# in state 3 is below the floor, and floor_windows the run of such windows that
+# re-seeds, otherwise the floor is off. loss_windows, where given, is the run
+# of bad windows that ends tracking, otherwise 1.
 # schedule, where given, is the frequency gain schedule (steps, step_shift,
 # length_shift, step_length), otherwise none.
 # phase2, where given, replaces phase for the second-order gains. jump, where
@@ -58,7 +62,7 @@ TUNING = {
     "2rc_h14": dict(
         coherent=dict(timing=(1.4e-2, 1e-3), freq=(5e-3, 2e-4), phase=(3e-2, 1e-2), window=256,
                       freq_level=75, phase_level=1200, timing_limit=0.1, false_level=None, schedule=(1, 3, 0, 300),
-                      refine_windows=15),
+                      refine_windows=15, loss_windows=2),
         # The noncoherent TED has a second stable zero near -0.37 symbol. With pulses 0 to 2
         # in the TED that zero sits where the monitor on pulse 0 is not zero, so the monitor
         # sees it, and a half-symbol jump lands in the pull-in range of the true zero.
@@ -68,7 +72,10 @@ TUNING = {
         # bandwidths are lower and the window is longer than for GMSK.
         noncoherent=dict(timing=(1e-2, 1e-3), freq=(1e-3, 2e-4), window=1792,
                          freq_level=100, timing_limit=0.0043, false_band=(40, -28), reseed_windows=3, jump=0.5,
-                         refine_windows=15)),
+                         refine_windows=15, loss_windows=2)),
+    # A timing false lock of 3RC waits in state 3 at a c_ref of -90 to -125 per symbol,
+    # below noise and a slipping carrier, so one window at or below -90 re-seeds it.
+    # A 2RC channel in tracking has rare windows with a low c_ref, so its loss needs two.
     # The false-lock monitor of 3RC needs pulse 1 and a long window. The 3RC FDD
     # jitters by 0.09 cycles per symbol at 5e-3 from its own pattern noise, far
     # beyond the pull-in of the phase loop, so it runs at 2e-5 in every state and
@@ -78,10 +85,11 @@ TUNING = {
     "3rc_h12": dict(
         coherent=dict(timing=(2e-2, 1e-3), freq=(2e-5, 2e-5), phase=(4e-2, 1e-2), phase2=(2e-2, 1e-2),
                       window=4096,
-                      freq_level=8, phase_level=9500, timing_limit=0.1, false_level=80, refine_windows=15),
+                      freq_level=8, phase_level=9500, timing_limit=0.1, false_level=80, refine_windows=15,
+                      floor_level=-90, floor_windows=1),
         noncoherent=dict(timing=(5e-3, 1e-3), freq=(2e-5, 2e-5), window=4096,
                          freq_level=2, timing_limit=0.1, false_band=(45, -60), reseed_windows=3,
-                         refine_windows=15)),
+                         refine_windows=15, floor_level=-90, floor_windows=1)),
 }
 
 # Weight of the quadrature parts of c_ref and c_phase, 3 fraction bits. For
@@ -719,6 +727,9 @@ def build_mode(name, outdir, log):
                  "false-lock windows in a row that re-seed from tracking (LOCK_WINDOW bits 17:16); "
                  "refine_windows the judged windows in states 3 and 1 after which a channel is re-seeded "
                  "back to state 0, 0 for no limit (LOCK_WINDOW bits 23:20); "
+                 "ref_floor the signed REF_FLOOR register value for the window (0x80000000 for none) and "
+                 "floor_windows the windows below it in state 3 that re-seed, 0 for off (LOCK_WINDOW bits 19:18); "
+                 "loss_windows the bad windows that end tracking (LOCK_WINDOW bits 25:24); "
                  "freq_schedule the FREQ_SCHEDULE register value; reseed_jump in input samples (16 fraction "
                  "bits); *_nc keys for the noncoherent build, whose "
                  "frequency loop runs on vq in states 1 and 2 at the tracking gain, which gives it "
@@ -819,6 +830,9 @@ def build_mode(name, outdir, log):
         lines.append("threshold_false_low%s %s" % (suffix, register_text(low)))
         lines.append("reseed_windows%s %d" % (suffix, tuning.get("reseed_windows", 1)))
         lines.append("refine_windows%s %d" % (suffix, tuning["refine_windows"]))
+        lines.append("ref_floor%s %s" % (suffix, level(tuning.get("floor_level"), window)))
+        lines.append("floor_windows%s %d" % (suffix, tuning.get("floor_windows", 0)))
+        lines.append("loss_windows%s %d" % (suffix, tuning.get("loss_windows", 1)))
         lines.append("freq_schedule%s 0x%08x" % (suffix, freq_schedule(tuning.get("schedule"))))
 
     write_profile(os.path.join(outdir, "profile_%s.txt" % name), words, name)
