@@ -822,8 +822,9 @@ The floor of 3RC is -90 per symbol in both builds (``REF_FLOOR``
 Noise alone first crosses it at a noise power between those of Es/N0 2 dB
 and 0 dB (see Quaternary 3RC). GMSK and 2RC have no false point that the
 floor could tell apart and leave it off (``0x80000000``, ``floor_windows``
-0). ``loss_windows`` is 2 in both builds of 2RC and 1 in GMSK and 3RC, whose
-channels in tracking showed few or no false losses (see Loss of lock).
+0). ``loss_windows`` is 2 in coherent 2RC and 1 elsewhere. GMSK and 3RC
+channels in tracking showed few or no false losses, and in noncoherent 2RC a
+run of two windows missed some real losses (see Loss of lock).
 
 Timing false lock in noncoherent 2RC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1252,7 +1253,7 @@ mode, build        B    10 dB,        10 dB, with   12 dB,        12 dB, with
 GMSK coherent      1    0 in 5,364    0 in 5,364    0 in 5,370    0 in 5,370
 GMSK noncoherent   1    1 in 5,356    1 in 5,356    1 in 5,374    1 in 5,374
 2RC coherent       2    106 in 3,491  4 in 4,860    13 in 4,912   1 in 5,039
-2RC noncoherent    2    14 in 597     0 in 611      6 in 631      0 in 637
+2RC noncoherent    1    14 in 597     14 in 597     6 in 631      6 in 631
 3RC coherent       1    1 in 161      1 in 161      0 in 184      0 in 184
 3RC noncoherent    1    0 in 142      0 in 142      0 in 164      0 in 164
 =================  ===  ============  ============  ============  ============
@@ -1268,8 +1269,10 @@ within ``3 W + 9`` (777 jobs) and all within 1,352 jobs. With ``B = 1`` the
 (see Frequency acquisition in noncoherent 2RC), 37 of 39 runs reported the
 step, 26 of them within ``3 W + 9`` (5,385 jobs) and all within 10,056
 jobs, and the other two stayed in tracking to the end of the run, about
-12,000 symbols after the step. With ``B = 1`` all 39 reported it, 32 within
-``2 W + 9`` and all within 6,472 jobs. The runs used seeds 9800 to 9839,
+12,000 symbols after the step, because their windows alternated between bad
+and good. With ``B = 1`` all 39 reported it, 32 within ``2 W + 9`` and all
+within 6,472 jobs, so noncoherent 2RC keeps ``B = 1``. With ``B = 2`` its
+false losses at 10 and 12 dB fell to none in 611 and 637 windows. The runs used seeds 9800 to 9839,
 and ``make signal-lock-rules`` repeats them.
 
 Noncoherent build

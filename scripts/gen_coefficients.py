@@ -42,7 +42,7 @@ LOOP_BANDWIDTHS = dict(timing=(1e-3, 5e-3), phase=(1e-2, 5e-2), freq=(1e-3, 5e-3
 # from tracking, otherwise 1. refine_windows is the number of judged windows
 # in states 3 and 1 after which a channel is re-seeded back to state 0.
 # floor_level, where given, is the c_ref per symbol at or below which a window
-# in state 3 is below the floor, and floor_windows the run of such windows that
+# in states 3 and 1 is below the floor, and floor_windows the run of such windows that
 # re-seeds, otherwise the floor is off. loss_windows, where given, is the run
 # of bad windows that ends tracking, otherwise 1.
 # schedule, where given, is the frequency gain schedule (steps, step_shift,
@@ -72,10 +72,12 @@ TUNING = {
         # bandwidths are lower and the window is longer than for GMSK.
         noncoherent=dict(timing=(1e-2, 1e-3), freq=(1e-3, 2e-4), window=1792,
                          freq_level=100, timing_limit=0.0043, false_band=(40, -28), reseed_windows=3, jump=0.5,
-                         refine_windows=15, loss_windows=2)),
+                         refine_windows=15)),
     # A timing false lock of 3RC waits in state 3 at a c_ref of -90 to -125 per symbol,
     # below noise and a slipping carrier, so one window at or below -90 re-seeds it.
-    # A 2RC channel in tracking has rare windows with a low c_ref, so its loss needs two.
+    # A coherent 2RC channel in tracking has rare windows with a low c_ref, so its loss
+    # needs two. The noncoherent 2RC loss stays at one window, because a slipping carrier
+    # there leaves every other window good and a run of two can miss it.
     # The false-lock monitor of 3RC needs pulse 1 and a long window. The 3RC FDD
     # jitters by 0.09 cycles per symbol at 5e-3 from its own pattern noise, far
     # beyond the pull-in of the phase loop, so it runs at 2e-5 in every state and
@@ -728,7 +730,7 @@ def build_mode(name, outdir, log):
                  "refine_windows the judged windows in states 3 and 1 after which a channel is re-seeded "
                  "back to state 0, 0 for no limit (LOCK_WINDOW bits 23:20); "
                  "ref_floor the signed REF_FLOOR register value for the window (0x80000000 for none) and "
-                 "floor_windows the windows below it in state 3 that re-seed, 0 for off (LOCK_WINDOW bits 19:18); "
+                 "floor_windows the windows below it in states 3 and 1 that re-seed, 0 for off (LOCK_WINDOW bits 19:18); "
                  "loss_windows the bad windows that end tracking (LOCK_WINDOW bits 25:24); "
                  "freq_schedule the FREQ_SCHEDULE register value; reseed_jump in input samples (16 fraction "
                  "bits); *_nc keys for the noncoherent build, whose "
