@@ -11,8 +11,9 @@ were reviewed before their RTL, which added cases 29 to 46. Cases 47 and 48 were
 rules and showed no fault, and are kept with the tests that cover them. The
 refinement limit was reviewed before its RTL, which added cases 49 to 55.
 The floor run and the loss run were reviewed before their RTL, which added
-cases 56 to 62, and cases 63 to 66 were worked through those rules and
-showed no fault. Each row
+cases 56 to 62. Cases 63 to 66 were worked through those rules and showed
+no fault, except that the tuning runs then found the slow 2RC loss of case
+64. Each row
 gives the failing case, its severity, the fix now in the specification, and
 the test or run that covers it. The status of each
 covering test in the current tree is listed in the README.
@@ -486,8 +487,10 @@ covering test in the current tree is listed in the README.
      - The floor is stated as an absolute level for the input level of the
        loop settings, a crossing without false lock costs a timing pull-in
        only, and the loop settings give the noise power at which noise
-       crosses the floor. A noise-only channel re-seeded by the floor still
-       never reaches tracking.
+       crosses the floor (3RC: at about Es/N0 0 dB, where it re-seeds in 32
+       and 13 of 180 windows in the two builds, and never at 2 dB). A
+       noise-only channel re-seeded by the floor still never reaches
+       tracking.
      - ``test-top`` ``noise_only_3rc``, ``unit-signal`` ``noise_3rc``
    * - 58
      - With the floor judged in state 3 alone, a false point whose window
@@ -532,17 +535,23 @@ covering test in the current tree is listed in the README.
        (noncoherent GMSK, 0.1 % of windows below 144 per symbol; coherent
        2RC, about 3 % of windows bad).
      - none
-     - None needed. With ``B = 2`` a loss needs a net run of two bad
+     - None needed where ``B = 2`` is set. Coherent 2RC with ``B = 2``
+       fell from 106 false losses in 3,491 windows at 10 dB to 4 in 4,860.
+       Noncoherent GMSK keeps ``B = 1`` with one false loss in 5,356
        windows.
      - ``test-top`` ``ber_2rc_h14``, ``unit-loops`` ``loss_run``
    * - 64
      - A carrier step after the schedule in tracking, and a slipping carrier
        in state 3.
-     - none
-     - None needed. Every window is bad and the loss comes at the ``B``-th,
-       to state 0 when ``c_ref`` is below the frequency threshold. A
-       slipping carrier stays above the floor, and a floor re-seed keeps the
-       word, the schedule and the phase loop.
+     - medium
+     - A loss that makes every window bad comes at the ``B``-th, to state
+       0 when ``c_ref`` is below the frequency threshold. In 2RC some
+       windows after a step stay good, so the loss can come later, and in
+       noncoherent 2RC a run of two missed 2 of 39 steps, so that build
+       keeps ``B = 1``. A carrier slipping by 3e-2 cycles per symbol or
+       more can reach the 3RC floor (7 and 21 floor re-seeds in 1,440
+       acquisition runs per build), and the re-seed keeps the word, the
+       schedule and the phase loop, so it costs a timing pull-in only.
      - ``test-top`` ``frequency_step``, ``unit-loops`` ``loss_run``
    * - 65
      - A commit or a soft reset in the middle of a floor run or a loss run.
