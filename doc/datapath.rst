@@ -527,8 +527,8 @@ starts a context or a soft reset.
 
 The floor ends the commonest of those waits much sooner. A channel at a
 timing false lock often decides most symbols wrongly against a correct
-carrier, and its ``c_ref`` then lies below anything that noise or a
-slipping carrier gives (see Quaternary 3RC).
+carrier, and its ``c_ref`` then lies below what noise at the usual powers
+and most slipping carriers give (see Quaternary 3RC).
 With ``F`` not 0, a run of windows below the floor judged in states 3 and
 1, counted up and down as ``f``, re-seeds the channel when it reaches
 ``F``, and the channel continues in state 3 with the frequency word and the

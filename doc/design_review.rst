@@ -552,7 +552,8 @@ covering test in the current tree is listed in the README.
        more can reach the 3RC floor (7 and 21 floor re-seeds in 1,440
        acquisition runs per build), and the re-seed keeps the word, the
        schedule and the phase loop, so it costs a timing pull-in only.
-     - ``test-top`` ``frequency_step``, ``unit-loops`` ``loss_run``
+     - ``test-top`` ``frequency_step``, ``unit-loops`` ``loss_run``,
+       ``make signal-lock-rules`` (outside the per-landing run)
    * - 65
      - A commit or a soft reset in the middle of a floor run or a loss run.
      - none
