@@ -167,6 +167,13 @@ quaternary modes                 2RC h = 1/4 and 3RC h = 1/2 with every pulse,  
                                  states, twelve channels at 10 Msym/s, BER at
                                  Es/N0 10 and 12 dB against the
                                  double-precision model, both builds
+interrupted lock-monitor runs    a loss run of three windows in tracking cut     ``test-top``
+                                 by a commit, a soft reset or a TED probe, and
+                                 a floor run in frequency refinement cut by a
+                                 probe, two neighbours, every channel
+                                 bit-exact, lock state and counters against
+                                 the model a few windows on and at the end,
+                                 both builds
 false lock on the RTL            the twenty 3RC runs of ``target-false-lock``    ``target-false-lock-rtl``
                                  with the loop file's monitor settings, ten
                                  channels per simulation, both builds
@@ -314,6 +321,35 @@ run                          seed  result
                                    and not in the double-precision model, so
                                    the RTL errors exceed the bound
 ===========================  ====  ===========================================
+
+Lock-monitor runs
+-----------------
+
+The top-level tests take every monitor setting from the loop files. The keys
+``floor_windows`` and ``loss_windows`` go to ``LOCK_WINDOW`` bits 19:18 and
+25:24, and ``ref_floor`` goes to ``REF_FLOOR``, with the ``_nc`` variant of a
+key in the noncoherent build where the file has one. A file without them
+leaves the floor off and the loss run at one window. ``phase_step`` and
+``frequency_step`` require the loss within ``(B + 1) W + 9`` jobs of the
+step, with ``B`` and ``W`` of the loop file.
+
+``interrupted_runs`` runs four GMSK channels at 10 Msym/s and Es/N0 12 dB
+beside two neighbours with the loop-file settings. Three channels track with
+a loss run of three windows and see a frequency step of 0.1 cycles per
+symbol two windows after their lock. Half a window after the first bad
+window in tracking, one channel takes a commit of its own configuration, one
+a soft reset and one a commit that starts a TED probe of two windows. The
+fourth channel waits in frequency refinement with ``FREQ_THRESHOLD`` at
+``0x7FFFFFFF``, no false-lock band, no refinement limit, a floor run of
+three windows and ``REF_FLOOR`` at ``0x7FFFFFFF``, so every window there is
+below the floor. Its probe starts half a window after the first window that
+follows a floor re-seed. The jobs of the step and of each action are chosen
+on the bit-true model alone before the simulation, which fails when the
+model shows no run in progress at the action or no run that would complete
+without it. Six windows after the actions the channels are drained and
+compared with the scoreboard model (decisions, lock state, the lock, loss,
+false-lock and slip counts, and the probe sums), and again four windows
+later at the end.
 
 False lock on the RTL
 ---------------------

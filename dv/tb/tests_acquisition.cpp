@@ -240,8 +240,8 @@ void test_noise_only_3rc(Bench &bench) {
 }
 
 // a frequency step in tracking, and a phase step in the coherent build, is reported as a loss within
-// 2 W + 9 jobs and the channel locks again with right decisions, while the noncoherent build takes up
-// a phase step without a loss
+// (B + 1) W + 9 jobs, with the loss run B of the loop file, and the channel locks again with right
+// decisions, while the noncoherent build takes up a phase step without a loss
 void test_step(Bench &bench, bool frequency) {
   const Setup s = setup(bench);
   const unsigned subject = 0;
@@ -252,8 +252,10 @@ void test_step(Bench &bench, bool frequency) {
   start_channel(bench, subject, s.config, source);
 
   char text[200];
-  bench.note(expect_loss ? "checks that the step is reported as a loss within 2 W + 9 jobs and the channel locks again"
-                         : "checks that the noncoherent build takes up the phase step without a loss");
+  const unsigned run = loss_run_length(s.config);
+  std::snprintf(text, sizeof text, "checks that the step is reported as a loss within (B + 1) W + 9 jobs (B = %u, W = %u) "
+                "and the channel locks again", run, s.window);
+  bench.note(expect_loss ? text : "checks that the noncoherent build takes up the phase step without a loss");
   if (!watch.run_until(subject, kEventLock, 0, 8000 * kSymbolCycles)) {
     bench.error("channel 0 did not lock within 8000 symbols before the step");
     check_all(bench, 400000);
@@ -269,7 +271,7 @@ void test_step(Bench &bench, bool frequency) {
   else
     source->add_phase_step(sample, CarrierSource::kPi / 2.0);
   const int64_t step_job = int64_t(sample / 4) - 2;
-  const uint32_t bound = 2 * s.window + 9;
+  const uint32_t bound = (run + 1) * s.window + 9;
   const bool lost = watch.run_until(subject, kEventLoss, uint32_t(step_job), (bound + 100) * kSymbolCycles);
   const int64_t loss_job = event_job(watch, subject, kEventLoss, uint32_t(step_job));
   std::snprintf(text, sizeof text, "%s step at job %" PRId64 ", loss reported by job %" PRId64 " (limit %" PRId64 ")",
@@ -296,7 +298,7 @@ void test_step(Bench &bench, bool frequency) {
     if (after.compared < 2000 || after.ber >= kLockBer) bench.error("BER after the phase step not below 1e-2");
     return;
   }
-  if (!lost || loss_job > step_job + int64_t(bound)) bench.error("loss of lock not reported within 2 W + 9 jobs");
+  if (!lost || loss_job > step_job + int64_t(bound)) bench.error("loss of lock not reported within (B + 1) W + 9 jobs");
   if (lost && losses == 0) bench.error("loss event seen but LOSS_COUNT is zero");
   if (lost && !again) bench.error("channel 0 did not lock again within 8000 symbols");
   if (again && (after.compared < 2000 || after.ber >= kLockBer)) bench.error("BER after the new lock not below 1e-2");

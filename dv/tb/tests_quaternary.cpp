@@ -83,7 +83,7 @@ const MonitorKey kMonitorKeys[] = {
 };
 
 bool monitor_key(const std::string &key) {
-  for (const char *prefix : {"threshold_", "lock_", "monitor_", "reseed_", "refine_"})
+  for (const char *prefix : {"threshold_", "lock_", "monitor_", "reseed_", "refine_", "floor_", "loss_", "ref_floor"})
     if (key.rfind(prefix, 0) == 0) return true;
   return false;
 }
@@ -96,7 +96,8 @@ void apply_monitor(const LoopSettings &loop, pg::Config &config) {
     bool known = false;
     for (const std::string base : {"monitor_pulse", "lock_window", "threshold_freq", "threshold_timing",
                                    "threshold_phase", "threshold_false", "threshold_false_high",
-                                   "threshold_false_low", "reseed_windows", "refine_windows", "reseed_jump"})
+                                   "threshold_false_low", "reseed_windows", "refine_windows", "reseed_jump",
+                                   "floor_windows", "loss_windows", "ref_floor"})
       known |= entry.first == base || entry.first == base + "_nc";
     for (const std::string sps : {"sps4", "sps6", "sps8"}) known |= entry.first == "reseed_jump_nc_" + sps;
     if (!known) throw TestFailure("loop file monitor setting " + entry.first + " has no register in this test");
@@ -125,15 +126,15 @@ void apply_monitor(const LoopSettings &loop, pg::Config &config) {
 }
 
 std::string monitor_text(const pg::Config &config) {
-  char text[320];
+  char text[600];
   std::snprintf(text, sizeof text,
                 "monitor pulse %u, LOCK_WINDOW %u, FREQ_THRESHOLD %u, TIMING_THRESHOLD %u, PHASE_THRESHOLD %u, "
-                "FALSE_HIGH %d, FALSE_LOW %d, re-seed run %u, refinement limit %u, FREQ_SCHEDULE 0x%08x, "
-                "RESEED_JUMP 0x%x",
+                "FALSE_HIGH %d, FALSE_LOW %d, re-seed run %u, refinement limit %u, floor run %u, REF_FLOOR %d, "
+                "loss run %u, FREQ_SCHEDULE 0x%08x, RESEED_JUMP 0x%x",
                 config.monitor_pulse(), config.lock_window(), config.reg[pg::REG_FREQ_THRESHOLD],
                 config.reg[pg::REG_TIMING_THRESHOLD], config.reg[pg::REG_PHASE_THRESHOLD],
                 config.false_high(), config.false_low(), config.reseed_run_length(), config.refine_windows(),
-                config.reg[pg::REG_FREQ_SCHEDULE],
+                floor_run_length(config), ref_floor(config), loss_run_length(config), config.reg[pg::REG_FREQ_SCHEDULE],
                 config.reseed_jump());
   return text;
 }
@@ -247,7 +248,7 @@ void test_ber(Bench &bench, const Mode &mode, uint64_t stream_base) {
   const ModeFiles files(mode);
   const Receiver receiver = ber_receiver(files, mode);
   bench.load_profile(mode.slot, files.profile);
-  char text[400];
+  char text[600];
   std::snprintf(text, sizeof text, "%s, %u states, CTRL 0x%08x, %s", mode.name.c_str(), files.profile.states(),
                 receiver.config.reg[pg::REG_CTRL], monitor_text(receiver.config).c_str());
   bench.note(text);
@@ -382,7 +383,7 @@ void test_false_lock(Bench &bench, unsigned part) {
   const ModeFiles files(kRc3);
   const pg::Config config = false_lock_receiver(files);
   bench.load_profile(kRc3.slot, files.profile);
-  char text[400];
+  char text[600];
   std::snprintf(text, sizeof text, "quaternary 3RC h = 1/2, Es/N0 %.0f dB, %" PRIu64 " symbols a run, deadline %u, "
                 "CTRL 0x%08x, %s", kFalseLockEsN0, kFalseLockSymbols, kDeadline, config.reg[pg::REG_CTRL],
                 monitor_text(config).c_str());
@@ -501,7 +502,7 @@ void test_acquire_quarter(Bench &bench, const Mode &mode, unsigned part) {
   const std::string build = coherent_build ? "coherent" : "noncoherent";
   const uint64_t first_seed = kQuarterFirstSeed + part * kQuarterChannels;
   const unsigned runs = unsigned(std::min<uint64_t>(kQuarterChannels, kQuarterFirstSeed + kQuarterRuns - first_seed));
-  char text[400];
+  char text[600];
   std::snprintf(text, sizeof text,
                 "%s %s, Es/N0 %.0f dB, offset a quarter of the symbol rate, %" PRIu64 " symbols a run, seeds %" PRIu64
                 " to %" PRIu64 ", CTRL 0x%08x, %s",

@@ -2,6 +2,7 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <climits>
 #include <cstdlib>
 
 namespace tb {
@@ -48,9 +49,42 @@ std::string build_key(const LoopSettings &loop, const std::string &key) {
   return key;
 }
 
+// REF_FLOOR follows FREQ_SCHEDULE, and a model without it cannot run a test that sets it
+constexpr unsigned kRefFloorIndex = 0x54 / 4;
+
+void set_ref_floor(pg::Config &config, uint32_t value) {
+  if (pg::CONFIG_REGISTERS <= kRefFloorIndex) throw TestFailure("the bit-true model has no REF_FLOOR register");
+  config.reg[kRefFloorIndex] = value;
+}
+
+int32_t ref_floor(const pg::Config &config) {
+  return pg::CONFIG_REGISTERS > kRefFloorIndex ? int32_t(config.reg[kRefFloorIndex]) : INT32_MIN;
+}
+
+unsigned loss_run_length(const pg::Config &config) {
+  const unsigned field = (config.reg[pg::REG_LOCK_WINDOW] >> 24) & 3;
+  return field ? field : 1;
+}
+
+unsigned floor_run_length(const pg::Config &config) { return (config.reg[pg::REG_LOCK_WINDOW] >> 18) & 3; }
+
+namespace {
+
+// a two-bit run field of LOCK_WINDOW, 0 when the loop file does not give it
+uint32_t run_field(const LoopSettings &loop, const std::string &name) {
+  const std::string key = build_key(loop, name);
+  if (!loop.has(key)) return 0;
+  const uint32_t value = loop.number(key);
+  if (value > 3) throw TestFailure("loop file " + key + " " + std::to_string(value) + " does not fit two bits");
+  return value;
+}
+
+}  // namespace
+
 // A loop file written before the signed band gives the magnitude T, which is the band (T, -T), and
 // 0xFFFFFFFF, which is no false lock. It has no re-seed run, which is then one window, no refinement
-// limit and no schedule.
+// limit and no schedule. A file without the floor and loss keys leaves the floor off and the loss run
+// at one window.
 void apply_false_lock(const LoopSettings &loop, pg::Config &config) {
   if (loop.has(build_key(loop, "threshold_false_high"))) {
     config.reg[pg::REG_FALSE_HIGH] = loop.number(build_key(loop, "threshold_false_high"));
@@ -65,7 +99,12 @@ void apply_false_lock(const LoopSettings &loop, pg::Config &config) {
   const uint32_t run = loop.has(windows) ? loop.number(windows) : 1;
   const std::string refine = build_key(loop, "refine_windows");
   const uint32_t limit = loop.has(refine) ? loop.number(refine) : 0;
-  config.reg[pg::REG_LOCK_WINDOW] = (config.reg[pg::REG_LOCK_WINDOW] & 0xFFFFu) | (run << 16) | (limit << 20);
+  const uint32_t floor_run = run_field(loop, "floor_windows");
+  const uint32_t loss_run = run_field(loop, "loss_windows");
+  config.reg[pg::REG_LOCK_WINDOW] = (config.reg[pg::REG_LOCK_WINDOW] & 0xFFFFu) | (run << 16) | (floor_run << 18) |
+                                    (limit << 20) | (loss_run << 24);
+  const std::string floor = build_key(loop, "ref_floor");
+  if (loop.has(floor)) set_ref_floor(config, loop.number(floor));
   const std::string schedule = build_key(loop, "freq_schedule");
   config.reg[pg::REG_FREQ_SCHEDULE] = loop.has(schedule) ? loop.number(schedule) : 0;
 }

@@ -31,6 +31,10 @@ Gmsk load_gmsk();
 std::string sps_key(uint32_t sps);
 std::string build_key(const LoopSettings &loop, const std::string &key);
 void apply_false_lock(const LoopSettings &loop, pg::Config &config);
+void set_ref_floor(pg::Config &config, uint32_t value);
+int32_t ref_floor(const pg::Config &config);
+unsigned loss_run_length(const pg::Config &config);
+unsigned floor_run_length(const pg::Config &config);
 pg::Config gmsk_config(const LoopSettings &loop, unsigned profile, uint32_t symrate, uint32_t sps);
 uint64_t input_rate(const pg::Config &config);
 // The offsets, symbols and noise of a channel are drawn from a generator seeded with the test seed
