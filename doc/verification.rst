@@ -351,9 +351,10 @@ compared with the scoreboard model (decisions, lock state, the lock, loss,
 false-lock and slip counts, and the probe sums), and again four windows
 later at the end.
 
-The loop files set a loss run of two windows for 2RC, and for 3RC a floor of
--90 per symbol (``REF_FLOOR`` ``0xFFFA6000`` at ``W = 4096``) with a run of one
-window, in both builds. The lock events of the BER tests and the false-lock
+The loop files set a loss run of two windows for coherent 2RC and of one
+window for noncoherent 2RC, and for 3RC a floor of -90 per symbol
+(``REF_FLOOR`` ``0xFFFA6000`` at ``W = 4096``) with a run of one window in
+both builds. The lock events of the BER tests and the false-lock
 runs on the RTL (test seed 1) compare as follows with the tree before the
 floor and loss runs, which had neither rule. The RTL and the
 double-precision model agree on the lock state at the end and on the lock
@@ -368,8 +369,8 @@ coherent ``ber_2rc_h14``, 10 dB      2 to 6 lock events and 2    one lock event 
                                      in state 1 at the end
 coherent ``ber_2rc_h14``, 12 dB      1 to 3 lock events and 0    one lock event and no loss
                                      to 2 losses per channel     per channel
-noncoherent ``ber_2rc_h14``          one lock event per          one lock event and no loss
-                                     channel, two lock events    per channel
+noncoherent ``ber_2rc_h14``          one lock event per          unchanged
+                                     channel, two lock events
                                      and one loss on channel 2
                                      (stream 72002)
 ``ber_3rc_h12``, both builds         one lock event and no loss  unchanged
