@@ -167,6 +167,13 @@ quaternary modes                 2RC h = 1/4 and 3RC h = 1/2 with every pulse,  
                                  states, twelve channels at 10 Msym/s, BER at
                                  Es/N0 10 and 12 dB against the
                                  double-precision model, both builds
+interrupted lock-monitor runs    a loss run of three windows in tracking cut     ``test-top``
+                                 by a commit, a soft reset or a TED probe, and
+                                 a floor run in frequency refinement cut by a
+                                 probe, two neighbours, every channel
+                                 bit-exact, lock state and counters against
+                                 the model a few windows on and at the end,
+                                 both builds
 false lock on the RTL            the twenty 3RC runs of ``target-false-lock``    ``target-false-lock-rtl``
                                  with the loop file's monitor settings, ten
                                  channels per simulation, both builds
@@ -314,6 +321,65 @@ run                          seed  result
                                    and not in the double-precision model, so
                                    the RTL errors exceed the bound
 ===========================  ====  ===========================================
+
+Lock-monitor runs
+-----------------
+
+The top-level tests take every monitor setting from the loop files. The keys
+``floor_windows`` and ``loss_windows`` go to ``LOCK_WINDOW`` bits 19:18 and
+25:24, and ``ref_floor`` goes to ``REF_FLOOR``, with the ``_nc`` variant of a
+key in the noncoherent build where the file has one. A file without them
+leaves the floor off and the loss run at one window. ``phase_step`` and
+``frequency_step`` require the loss within ``(B + 1) W + 9`` jobs of the
+step, with ``B`` and ``W`` of the loop file.
+
+``interrupted_runs`` runs four GMSK channels at 10 Msym/s and Es/N0 12 dB
+beside two neighbours with the loop-file settings. Three channels track with
+a loss run of three windows and see a frequency step of 0.1 cycles per
+symbol two windows after their lock. Half a window after the first bad
+window in tracking, one channel takes a commit of its own configuration, one
+a soft reset and one a commit that starts a TED probe of two windows. The
+fourth channel waits in frequency refinement with ``FREQ_THRESHOLD`` at
+``0x7FFFFFFF``, no false-lock band, no refinement limit, a floor run of
+three windows and ``REF_FLOOR`` at ``0x7FFFFFFF``, so every window there is
+below the floor. Its probe starts half a window after the first window that
+follows a floor re-seed. The jobs of the step and of each action are chosen
+on the bit-true model alone before the simulation, which fails when the
+model shows no run in progress at the action or no run that would complete
+without it. Six windows after the actions the channels are drained and
+compared with the scoreboard model (decisions, lock state, the lock, loss,
+false-lock and slip counts, and the probe sums), and again four windows
+later at the end.
+
+The loop files set a loss run of two windows for coherent 2RC and of one
+window for noncoherent 2RC, and for 3RC a floor of -90 per symbol
+(``REF_FLOOR`` ``0xFFFA6000`` at ``W = 4096``) with a run of one window in
+both builds. The lock events of the BER tests and the false-lock
+runs on the RTL (test seed 1) compare as follows with the tree before the
+floor and loss runs, which had neither rule. The RTL and the
+double-precision model agree on the lock state at the end and on the lock
+and loss counts of every channel in both columns.
+
+===================================  ==========================  ==========================
+run                                  before                      after
+===================================  ==========================  ==========================
+coherent ``ber_2rc_h14``, 10 dB      2 to 6 lock events and 2    one lock event and no loss
+                                     to 5 losses per channel,    per channel, all in
+                                     channel 5 (stream 72005)    tracking at the end
+                                     in state 1 at the end
+coherent ``ber_2rc_h14``, 12 dB      1 to 3 lock events and 0    one lock event and no loss
+                                     to 2 losses per channel     per channel
+noncoherent ``ber_2rc_h14``          one lock event per          unchanged
+                                     channel, two lock events
+                                     and one loss on channel 2
+                                     (stream 72002)
+``ber_3rc_h12``, both builds         one lock event and no loss  unchanged
+                                     per channel
+coherent false lock on the RTL       20 of 20                    20 of 20
+noncoherent false lock on the RTL    18 of 20, misses 9105 (no   19 of 20, miss 9117 (late,
+                                     lock) and 9117 (late,       lock by symbol 32,808
+                                     lock by symbol 32,789)      after two re-seeds)
+===================================  ==========================  ==========================
 
 False lock on the RTL
 ---------------------
