@@ -46,7 +46,9 @@ channel) every four cycles.
   before the phase loop takes over.
 - Lock monitor with a single-pulse noncoherent TED whose window sum is judged
   against a signed false-lock band, a re-seed from tracking only after a run
-  of false-lock windows, and an S-curve probe per channel.
+  of false-lock windows, a re-seed of a timing false lock before lock after
+  a run of windows with the reference coherence at or below a floor, a loss
+  of lock only after a run of bad windows, and an S-curve probe per channel.
 - Deficit-weighted job scheduler with admission control at 512 MS/s of input
   and 128 Msym/s of symbols.
 - APB register file with per-channel shadow registers applied between jobs.
@@ -83,14 +85,15 @@ been measured, and checks that fail, are listed under known issues.
 
 | figure | result | target |
 |---|---|---|
-| unit tests | ingress 6, egress 4, scheduler 6, register file 10, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 30 in each build, model operators 594, coefficients and double-precision model 32, including `hold_3rc_nc` and `hold_2rc_nc` | `make test` |
+| unit tests | ingress 6, egress 4, scheduler 6, register file 12, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 33 in each build, model operators 1,242, coefficients and double-precision model 33, including `hold_3rc_nc`, `hold_2rc_nc` and `hold_2rc` | `make test` |
 | acquisition, 40 seeded GMSK runs at Es/N0 10 dB from a quarter of the symbol rate, B_nu T_s = 5e-3 (38 required) | RTL: 40 of 40 in the coherent build and 40 of 40 in the noncoherent build, every channel bit-exact against the bit-true model. Double-precision model: 39 of 40 and 40 of 40 | `make target-acquisition`, `make unit-signal` |
 | acquisition and lock at the top level, both builds | `acquire_12db`, `acquire_8db`, four noise-only GMSK channels of 50,000 jobs each (200,000 in all) that never reach tracking and re-seed at most once per W + 9 jobs, twelve noise-only 3RC channels for 200,000 symbols each in four segments that never reach tracking, a frequency step and a coherent phase step reported as loss within 2 W + 9 jobs and re-acquired, acquisition from 0.5 times the symbol rate and no lock from 1.0, all passing with neighbours bit-exact | `make test-top` |
 | quaternary acquisition, 20 runs from 1e-3 cycles per symbol at 20 dB (double-precision model) | coherent 3RC 19 of 20 (19 required), noncoherent 3RC 18 of 20 (17 required), noncoherent 2RC 20 of 20 (19 required); noise-only 3RC never reaches tracking in either build | `make unit-signal` |
 | detection loss at BER 1e-4 (GMSK, two pulses, B_tau T_s = 1e-3, B_theta T_s = 1e-2) | 0.000 dB: Es/N0 9.305 dB for the RTL's bit-true model and for the double-precision model; an RTL segment of 143,264 symbols matches the bit-true model word for word (limit 0.3 dB) | `make target-detection-loss` |
 | open-loop S-curves on the RTL through the probe | TED, PED and FDD probe sums identical to the bit-true model, slopes and crossings within 0.005 % of the double-precision model (limit 5 %) | `make target-scurves` |
-| false lock, quaternary 3RC, B_tau T_s = 5e-3, Es/N0 12 dB (19 of 20 required in each build) | bit-true model 20 of 20; RTL 20 of 20 in the coherent build, every run bit-exact; 18 of 20 in the noncoherent build (9105 no lock, 9117 late), a miss listed under known issues | `make target-false-lock`, `make target-false-lock-rtl` |
-| quaternary BER against the double-precision model on the same input, 10 and 12 dB, every channel counted | coherent 2RC 1.043e-2 and 1.459e-3 (double 1.049e-2 and 1.464e-3), with one channel at 10 dB outside tracking at the end in both models (a listed failure); coherent 3RC 5.05e-3 and 9.41e-4 (5.06e-3 and 9.26e-4); noncoherent 2RC 1.375e-2 and 2.10e-3 (1.390e-2 and 2.15e-3); noncoherent 3RC 6.28e-3 and 1.04e-3 (6.36e-3 and 9.96e-4); every channel bit-exact | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`) |
+| false lock, quaternary 3RC, B_tau T_s = 5e-3, Es/N0 12 dB (19 of 20 required in each build) | bit-true model and RTL, every run bit-exact: 20 of 20 in the coherent build and 19 of 20 in the noncoherent build (9117 late, locked by symbol 32,808 after two floor re-seeds). Without the floor the noncoherent build gave 18 of 20 (9105 not locked, 9117 late) | `make target-false-lock`, `make target-false-lock-rtl` |
+| loss of lock after a run of bad windows, quaternary BER runs (test seed 1) | coherent 2RC at 10 dB with a run of two windows: one lock and no loss on each of six channels, all tracking at the end (with one window: 2 to 6 locks and 2 to 5 losses per channel, and channel 5 outside tracking at the end); at 12 dB one lock and no loss each (before, 1 to 3 locks). 3RC and noncoherent 2RC, which keep a run of one window, unchanged. Double-precision model on tuning seeds: coherent 2RC false losses in tracking from 106 in 3,491 windows to 4 in 4,860 at 10 dB | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`), `make signal-lock-rules` |
+| quaternary BER against the double-precision model on the same input, 10 and 12 dB, every channel counted | coherent 2RC 1.038e-2 and 1.479e-3 (1.043e-2 and 1.459e-3 with a loss run of one window); coherent 3RC 5.05e-3 and 9.41e-4 (5.06e-3 and 9.26e-4); noncoherent 2RC 1.375e-2 and 2.10e-3 (1.390e-2 and 2.15e-3); noncoherent 3RC 6.28e-3 and 1.04e-3 (6.36e-3 and 9.96e-4); every channel bit-exact | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`) |
 | mode change, one channel through GMSK, 3RC, 2RC and GMSK beside eleven at 10 Msym/s | both builds: every mode reaches tracking with no decision error after lock, the eleven neighbours identical to their solo runs | `make test-top` (`mode_change`) |
 | isolation, twelve channels at 10 Msym/s with one reconfigured, one flooded or one fed noise | eleven neighbours identical beat for beat to their solo runs on the RTL in both builds; worst lag 3 jobs (allowance 5) and 35 decisions (allowance 71) | `make test-top` (`isolate_*`) |
 | 50 ksym/s channel beside eleven at 10 Msym/s | bit-exact in both builds; longest wait with credit 45 cycles (bound 116 coherent, 120 noncoherent), longest credit-limited wait 11,316 cycles (bound 11,356) | `make test-top` (`slow_channel`) |
@@ -104,7 +107,7 @@ been measured, and checks that fail, are listed under known issues.
 | per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 12 min 24 s of wall time and 91 min of CPU time; 1,451,350 checks passed, 0 failed, with the listed `coherent.ber_2rc_h14` and noncoherent false-lock figure failing as known issues | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.80 % of lines, 98.34 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
-| full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | coherent build, on the RTL before the size parameters of `pg_viterbi`, `pg_apb_regs`, `pg_error_detectors`, `pg_ingress` and `pg_lock_monitor`, whose defaults are proven unchanged: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane; 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build on the present RTL: 1,347,368 cells, 180,389.1 um2 including 19 macros (9,565.4 um2), WNS +256.6 ps and no violating endpoint, the worst in a filter lane's adder tree; 48 min and 5.1 GB. With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
+| full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | coherent build, on the RTL before the floor and loss runs and the size parameters of `pg_viterbi`, `pg_apb_regs`, `pg_error_detectors`, `pg_ingress` and `pg_lock_monitor`, whose defaults are proven unchanged: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane; 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build on the RTL before the floor and loss runs: 1,347,368 cells, 180,389.1 um2 including 19 macros (9,565.4 um2), WNS +256.6 ps and no violating endpoint, the worst in a filter lane's adder tree; 48 min and 5.1 GB. With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
 | layout | 7 of 23 blocks pass at both corners with every net routed and no DRC violation, among them `pg_farrow_reduced` with the Farrow's whole interpolation pipeline at +104.1 ps WC setup; the others did not finish, miss timing or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist (same RTL as the synthesis row): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
@@ -113,7 +116,8 @@ Unit synthesis at the slow corner and 600 MHz before placement, from
 `make synth-unit UNIT=name`, with the array multipliers used before the flow
 mapped multipliers to Booth form. The rows of `pg_loop_filters` and
 `pg_apb_regs` are from the RTL before the false-lock band, the gain schedule
-and the refinement limit, and the lock monitor row is from the present RTL.
+and the refinement limit, and the lock monitor row is from the present RTL
+with Booth mapping.
 With Booth multipliers `pg_farrow` alone has 56,035 cells and +264.5 ps
 (+70.8 ps with array multipliers):
 
@@ -127,7 +131,7 @@ With Booth multipliers `pg_farrow` alone has 56,035 cells and +264.5 ps
 | `pg_viterbi` | 53,772 | 7,736.9 (5 macros) | +457.5 ps |
 | `pg_error_detectors` | 134,086 | 17,175.4 | +249.7 ps |
 | `pg_loop_filters` with the lock monitor | 105,725 | 13,627.2 | +442.0 ps |
-| `pg_lock_monitor` | 47,240 | 6,298.0 | +534.3 ps |
+| `pg_lock_monitor` with the floor and loss runs | 49,246 | 6,512.2 | +645.5 ps |
 | `pg_egress` | 27,853 | 3,759.9 | +309.7 ps |
 | `pg_apb_regs` | 179,039 | 24,012.6 | +298.6 ps |
 
@@ -190,7 +194,7 @@ without failing the per-landing run.
 
 | issue | reason |
 |---|---|
-| Quaternary lock at 10 dB fails on some draws (`make test-top` `coherent.ber_2rc_h14`, listed in `dv/known_issues.txt`; `make quaternary-draws`, 9 of 12 runs pass) | Coherent 2RC at 10 dB loses and regains lock several times in 36,000 symbols (three to six lock events per channel), and channel 5 of test seed 1 (stream 72005) ends in state 1 in the RTL and the double-precision model alike, with a normal bit error rate. On fresh test seeds, coherent 2RC seed 3 leaves stream 72003 outside tracking at the end in both models, and noncoherent 3RC seeds 2 and 3 leave one channel stuck at a false point (streams 73002 and 73001), the second in the RTL only. At 10 dB coherent 2RC decides at a bit error rate of about 1e-2, the limit of the lock definition, and every channel is bit-exact against the bit-true model |
+| Quaternary lock at 10 dB failed on some fresh draws before the floor and loss runs (`make quaternary-draws`, 9 of 12 runs passed, not run since) | On test seed 1 every channel now ends in tracking. On fresh test seeds, coherent 2RC seed 3 leaves stream 72003 outside tracking at the end in both models, and noncoherent 3RC seeds 2 and 3 leave one channel stuck at a false point (streams 73002 and 73001), the second in the RTL only. At 10 dB coherent 2RC decides at a bit error rate of about 1e-2, the limit of the lock definition, and every channel is bit-exact against the bit-true model |
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol (coherent) and 3e-3 (noncoherent). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
@@ -198,9 +202,10 @@ without failing the per-landing run.
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted within the memory rule of this machine. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
-| A locked channel that loses lock on one window with a low `c_ref` runs the whole frequency gain schedule again | Every transition into state 0 restarts the schedule from the acquisition gain, so with a schedule (coherent 2RC) one false loss costs the schedule and the windows of states 3 and 1 before the next lock. Found in the review of the schedule |
+| A loss in 2RC can be reported later than `(B + 1) W + 9` jobs, and noncoherent 2RC and GMSK keep a loss run of one window (`make signal-lock-rules`) | After a frequency step of 0.1 cycles per symbol some windows stay frequency and timing good. Coherent 2RC with `B = 2` reported the step in 40 of 40 runs, 31 within `3 W + 9` jobs and all within 1,352. Noncoherent 2RC with `B = 2` missed 2 of 39 steps whose windows alternated between bad and good, so it keeps `B = 1`, with 14 false losses in 597 windows at 10 dB and 6 in 631 at 12 dB. A loss back to state 0 still restarts the frequency gain schedule |
+| The 3RC floor is crossed by noise at about Es/N0 0 dB and by carriers slipping by 3e-2 cycles per symbol or more (`make signal-lock-rules`) | The floor is an absolute level of `c_ref`, which scales with the input and noise power. At a noise power of 0 dB it re-seeded 32 and 13 of 180 windows of noise-only channels in the two builds, which count false locks and raise the false-lock event but never reach tracking, and in 1,440 acquisition runs per build it re-seeded 7 and 21 times, costing a timing pull-in. A false point whose `c_ref` alternates between frequency good and below the floor still passes through state 0 unless `floor_windows` is 1, as the 3RC loop files set it |
 | The random scenarios of the loops bench rarely hold a false-lock run in tracking (`make unit-loops`) | Only the directed `reseed_run` scenario drives a run of false-lock windows below `R` in tracking, and the random scenarios give one to four losses per seed in the coherent build |
-| The noncoherent build misses the false-lock target (`make target-false-lock-rtl`: 18 of 20, 19 required) | Runs 9105 (no lock) and 9117 (late) wait at a timing false lock in state 3, where the monitor sum of the target's receiver (TED on pulses 0 and 1) lies at 23 to 54 per symbol, below the locked sum of the BER-test receiver. An upper band edge low enough to catch it (22 per symbol) re-seeds locked channels of the BER-test receiver (145 of 200 tracking at 12 dB in the double-precision model), and without `c_phase` the noncoherent build has no second statistic. The refinement limit ends such a wait only after 15 windows of 4,096 symbols, longer than the run. The coherent build meets the target |
+| The noncoherent build meets the false-lock target with no margin (`make target-false-lock-rtl`: 19 of 20, 19 required) | Run 9117 waits at a timing false lock whose monitor sum lies inside the band and is re-seeded twice by the floor, but locks only at symbol 32,808, after the 30,000 of the rule. In the double-precision model the floor raised the noncoherent tuning runs from 151 to 157 of 160 |
 | `reset_neighbours` checks `DROP_COUNT` exactly only where no input beat falls between the last `STATUS` read that shows the reset pending and the first that shows it done (`make test-top`: 2 of 5 resets in the coherent build, 3 of 5 in the noncoherent build) | The bench records the cycle of every beat and APB access and bounds the drops of each reset from that record, because polling `STATUS` tells the end of the reset only to within a read. A fault that drops and counts one sample more, within that gap, moves the count and the context start in the model together, as before |
 | The run time of the per-landing run varies from run to run and has reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 12 minutes 24 seconds of wall time and 91 minutes of CPU time on an idle machine, and an earlier one 30 minutes 15 seconds and 118 minutes on nearly the same flow. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) an earlier flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
 | Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.80 % of lines and 98.34 % of branches against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
