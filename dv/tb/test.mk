@@ -11,7 +11,7 @@ TOP_TB_GROUPS ?= $(patsubst dv/tb/tests_%.cpp,%,$(wildcard dv/tb/tests_*.cpp))
 TOP_TB_SOURCES := dv/tb/tb_top.cpp dv/tb/top_tests.cpp dv/tb/top_bench.cpp dv/tb/cpm_modulator.cpp \
 	dv/model/pg_model.cpp $(foreach group,$(TOP_TB_GROUPS),dv/tb/tests_$(group).cpp)
 TOP_TB_HEADERS := dv/tb/top_tests.h dv/tb/top_bench.h dv/tb/cpm_modulator.h dv/model/pg_model.h
-TOP_TB_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb
+TOP_TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb
 
 # build:test pairs; the noncoherent build runs the bit-exact subset
 TOP_TB_RUNS := coherent:acquire_12db coherent:acquire_8db coherent:track_12db coherent:track_8db coherent:rates coherent:global_reset \
@@ -54,8 +54,27 @@ TOP_TB_HARNESSES := $(foreach build,$(TOP_TB_BUILDS),$(TOP_TB_HARNESS_$(build)))
 # and is built at -O0.
 # every simulation waits for these two builds, so each takes all the jobs
 TOP_TB_BUILD_JOBS ?= $(JOBS)
-TOP_TB_HARNESS_FLAGS := --output-split-cfuncs 1000 \
-	-MAKEFLAGS "OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto' OPT_SLOW=-O0" -LDFLAGS "-O2 -flto=$(TOP_TB_BUILD_JOBS)"
+top_tb_harness_flags = --output-split-cfuncs 1000 -MAKEFLAGS "OPT_FAST='-O2 -flto $(1)' OPT_GLOBAL='-O2 -flto $(1)' \
+	OPT_SLOW=-O0" -LDFLAGS "-O2 -flto=$(TOP_TB_BUILD_JOBS) $(1)"
+
+# Each harness is built twice. The first build is instrumented and runs one short test, and the
+# second is optimized with the profile it wrote, which takes a third to a half off the CPU time of a
+# clock cycle. The objects of the first build are removed, because they were compiled with the other
+# flags. The verdict of the training run is not used, and the test runs again in test-top.
+TOP_TB_TRAINING ?= reconfigure
+TOP_TB_PROFILE_GENERATE := -fprofile-generate
+TOP_TB_PROFILE_USE := -fprofile-use -fprofile-partial-training -Wno-missing-profile
+top_tb_train = rm -f $(addprefix $(1)/,build.log *.gcda *.o *.a *.gch)
+top_tb_trained = $(2) $(1)/Vtb_train $(TOP_TB_TRAINING) --seed 1 > $(1)/training.log 2>&1 || true; \
+	rm -f $(addprefix $(1)/,*.o *.a *.gch Vtb_train)
+
+top_tb_coverage_verilate = $(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique \
+	--x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod \
+	-GCOHERENT=$(TOP_TB_$(TOP_TB_BUILD)_PARAM) --coverage-line --coverage-user $(call top_tb_harness_flags,$(1)) \
+	-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(@D) -o $(2) \
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -DPG_TB_COHERENT=$(TOP_TB_$(TOP_TB_BUILD)_PARAM)" \
+	$(addprefix $(CURDIR)/,$(COVERAGE_TOP_SOURCES)) >> $(@D)/build.log 2>&1 \
+	|| { tail -30 $(@D)/build.log; echo "test-top: $(TOP_TB_BUILD) build failed"; exit 1; }
 
 $(TOP_TB_HARNESS_coherent): private TOP_TB_BUILD := coherent
 $(TOP_TB_HARNESS_noncoherent): private TOP_TB_BUILD := noncoherent
@@ -65,13 +84,10 @@ $(TOP_TB_HARNESSES): $(COVERAGE_TOP_SOURCES) $(COVERAGE_TOP_SV) $(TOP_TB_HEADERS
 		$(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
 	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$(TOP_TB_BUILD)_PARAM) \
-		--coverage-line --coverage-user $(TOP_TB_HARNESS_FLAGS) \
-		-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(@D) -o Vtb_top \
-		-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -DPG_TB_COHERENT=$(TOP_TB_$(TOP_TB_BUILD)_PARAM)" \
-		$(addprefix $(CURDIR)/,$(COVERAGE_TOP_SOURCES)) > $(@D)/build.log 2>&1 \
-		|| { tail -30 $(@D)/build.log; echo "test-top: $(TOP_TB_BUILD) build failed"; exit 1; }
+	@$(call top_tb_train,$(@D))
+	$(call top_tb_coverage_verilate,$(TOP_TB_PROFILE_GENERATE),Vtb_train)
+	$(call top_tb_trained,$(@D),PG_COVERAGE_FILE=$(@D)/training)
+	$(call top_tb_coverage_verilate,$(TOP_TB_PROFILE_USE),Vtb_top)
 
 # The harness without coverage runs a clock cycle in about half the time. It runs the longest
 # tests, and the shorter runs reach the coverage target and every cover point without them.
@@ -79,15 +95,20 @@ TOP_TB_PLAIN_HARNESSES := $(foreach build,$(TOP_TB_BUILDS),$(TOP_TB_DIR)/$(build
 TOP_TB_PLAIN_TESTS += mode_change noise_only noise_only_3rc ber_2rc_h14 ber_3rc_h12 isolate_reconfigure \
 	isolate_flood isolate_noise reset_neighbours reset_in_flight slow_channel pull_in
 
+top_tb_plain_verilate = $(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique \
+	--x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$*_PARAM) \
+	$(call top_tb_harness_flags,$(1)) -f $(TOP_TB_SIM_F) -Mdir $(TOP_TB_DIR)/$* -o $(2) \
+	-CFLAGS "$(TOP_TB_CFLAGS) -DPG_TB_COHERENT=$(TOP_TB_$*_PARAM)" \
+	$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES)) >> $(TOP_TB_DIR)/$*/build.log 2>&1 \
+	|| { tail -30 $(TOP_TB_DIR)/$*/build.log; echo "test-top: $* build failed"; exit 1; }
+
 $(TOP_TB_DIR)/%/Vtb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard rtl/*.sv rtl/macros/*.sv dv/checkers/*.sv)
 	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
 	@mkdir -p $(TOP_TB_DIR)/$*
-	$(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$*_PARAM) \
-		$(TOP_TB_HARNESS_FLAGS) -f $(TOP_TB_SIM_F) -Mdir $(TOP_TB_DIR)/$* -o Vtb_top \
-		-CFLAGS "$(TOP_TB_CFLAGS) -DPG_TB_COHERENT=$(TOP_TB_$*_PARAM)" \
-		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES)) > $(TOP_TB_DIR)/$*/build.log 2>&1 \
-		|| { tail -30 $(TOP_TB_DIR)/$*/build.log; echo "test-top: $* build failed"; exit 1; }
+	@$(call top_tb_train,$(TOP_TB_DIR)/$*)
+	$(call top_tb_plain_verilate,$(TOP_TB_PROFILE_GENERATE),Vtb_train)
+	$(call top_tb_trained,$(TOP_TB_DIR)/$*)
+	$(call top_tb_plain_verilate,$(TOP_TB_PROFILE_USE),Vtb_top)
 
 top-tb-bins: $(TOP_TB_HARNESSES) $(TOP_TB_PLAIN_HARNESSES)
 
