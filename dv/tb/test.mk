@@ -60,9 +60,11 @@ top_tb_harness_flags = --output-split-cfuncs 1000 -MAKEFLAGS "OPT_FAST='-O2 -flt
 # Each harness is built twice. The first build is instrumented and runs one short test, and the
 # second is optimized with the profile it wrote, which takes a third to a half off the CPU time of a
 # clock cycle. The objects of the first build are removed, because they were compiled with the other
-# flags. The verdict of the training run is not used, and the test runs again in test-top.
+# flags. The verdict of the training run is not used, and the test runs again in test-top. The
+# instrumented build skips link-time optimization, which saves a fifth of its time and gives the
+# same profile, because the counters are placed before the link.
 TOP_TB_TRAINING ?= reconfigure
-TOP_TB_PROFILE_GENERATE := -fprofile-generate
+TOP_TB_PROFILE_GENERATE := -fprofile-generate -fno-lto
 TOP_TB_PROFILE_USE := -fprofile-use -fprofile-partial-training -Wno-missing-profile
 top_tb_train = rm -f $(addprefix $(1)/,build.log *.gcda *.o *.a *.gch)
 top_tb_trained = $(2) $(1)/Vtb_train $(TOP_TB_TRAINING) --seed 1 > $(1)/training.log 2>&1 || true; \
