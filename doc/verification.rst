@@ -325,6 +325,24 @@ run                          seed  result
 Lock-monitor runs
 -----------------
 
+The loops bench checks the floor and loss runs against the bit-true model in
+both builds. Four channels run with ``floor_windows`` from 0 to 3 while the
+input moves the reference coherence sum above and below ``REF_FLOOR``, and
+show a re-seed at the end of each run, the count falling on windows above the
+floor and saturating at 3 when the rule is off. Further channels place the
+floor row against its neighbours (frequency good in state 3, false lock in
+state 1, and the refinement limit on the same window in states 3 and 1) and
+re-seed from state 1 into state 3. The loss scenarios run ``loss_windows``
+from 0 to 3 through bursts of frequency-bad, timing-bad and phase-bad
+windows. A run whose last window is not frequency good ends in lock state 0
+and restarts the schedule, and any other in state 1 with the schedule kept.
+A commit, a soft reset and an S-curve probe are placed in the middle of both
+kinds of run, and the random scenarios draw ``F``, ``B`` and ``REF_FLOOR``
+beside ``Q`` and ``R``. ``unit-model`` compares every judgement with
+``F = 0`` and ``B`` of 0 or 1 with the table before the two rules, and the
+register-file bench checks the reset value, read-back and commit of
+``REF_FLOOR`` and of the new ``LOCK_WINDOW`` fields.
+
 The top-level tests take every monitor setting from the loop files. The keys
 ``floor_windows`` and ``loss_windows`` go to ``LOCK_WINDOW`` bits 19:18 and
 25:24, and ``ref_floor`` goes to ``REF_FLOOR``, with the ``_nc`` variant of a
@@ -548,7 +566,13 @@ required, against 98.38 % and 98.41 % with the nine tests from
 ``ber_2rc_h14`` to ``pull_in`` added, which is the figure of the merged
 databases of one per-landing run recomputed without them.
 
-Both harnesses are compiled with their generated functions split at 1,000
+Both harnesses are compiled twice with a profile of the compiler. The first
+build is instrumented and runs ``reconfigure`` on test seed 1, whose verdict
+is not used, and the second is optimized with the profile that run wrote.
+This took 30 to 70 % off the CPU time of the simulations tried
+(``reset_neighbours`` 32.0 to 17.1 s, ``ber_2rc_h14`` 39.8 to 28.0 s on the
+plain harness, ``track_8db`` 24.2 to 10.3 s on the coverage harness) and
+adds 55 to 120 s to each harness build. Both are compiled with their generated functions split at 1,000
 statements (``--output-split-cfuncs``) and with link-time optimization. A
 few unsplit functions of 10,000 to 20,000 lines took the compiler most of
 the build, and link-time optimization inlines the assertion-control query
