@@ -32,6 +32,9 @@ struct Options {
   unsigned drain = 6000;
   double es_n0_db = 14.0;
   uint64_t seed = 1;
+  std::vector<std::string> modes;
+  bool coherent = true;
+  double freq_offset = 0.002;
 };
 
 struct Beat {
@@ -140,9 +143,79 @@ pg::Config gmsk_config(const std::map<std::string, uint32_t> &loop, unsigned pro
   return config;
 }
 
+// one channel mode from its loop file, with the _nc keys in the noncoherent build, as the top-level bench sets it
+struct Mode {
+  std::string name;
+  unsigned profile = 0;
+  pg::Profile coefficients;
+  std::map<std::string, uint32_t> loop;
+  pg::CpmSettings signal;
+};
+
+Mode load_mode(const std::string &cases, const std::string &name) {
+  Mode mode;
+  mode.name = name;
+  if (name == "gmsk") {
+    mode.profile = 0;
+  } else if (name == "2rc_h14" || name == "3rc_h12") {
+    mode.profile = name == "2rc_h14" ? 1 : 2;
+    mode.signal.bits_per_symbol = 2;
+    mode.signal.pulse = pg::FrequencyPulse::rc;
+    mode.signal.h = name == "2rc_h14" ? 0.25 : 0.5;
+    mode.signal.length = name == "2rc_h14" ? 2 : 3;
+  } else {
+    fail("unknown mode " + name);
+  }
+  mode.coefficients = read_profile(cases + "/profile_" + name + ".txt");
+  mode.loop = read_loop(cases + "/loop_" + name + ".txt");
+  return mode;
+}
+
+pg::Config mode_config(const Mode &mode, bool coherent) {
+  const auto &loop = mode.loop;
+  auto pick = [&](const std::string &key) {
+    return !coherent && loop.count(key + "_nc") ? number(loop, key + "_nc") : number(loop, key);
+  };
+  auto pick_or = [&](const std::string &key, uint32_t fallback) {
+    if (!coherent && loop.count(key + "_nc")) return number(loop, key + "_nc");
+    return number_or(loop, key, fallback);
+  };
+  const std::string timing = coherent ? "gain_timing_" : "gain_timing_nc_";
+  const std::string freq = coherent ? "gain_freq_" : "gain_freq_nc_";
+  pg::Config config;
+  config.reg[pg::REG_CTRL] = PG_CTRL_ENABLE_MASK | (mode.profile << PG_CTRL_PROFILE_SHIFT) |
+                             (pick("detect_mask") << PG_CTRL_DETECT_MASK_SHIFT) |
+                             (pick("ted_mask") << PG_CTRL_TED_MASK_SHIFT) |
+                             (number(loop, "ped_mask") << PG_CTRL_PED_MASK_SHIFT) |
+                             (number(loop, "fdd_pulse") << PG_CTRL_FDD_PULSE_SHIFT) |
+                             (number(loop, "monitor_pulse") << PG_CTRL_MONITOR_PULSE_SHIFT) |
+                             PG_CTRL_PHASE_SECOND_ORDER_MASK | (pick("bm_shift") << PG_CTRL_BM_SHIFT_SHIFT);
+  config.reg[pg::REG_SYMRATE] = kSymrate;
+  config.reg[pg::REG_SPS] = kSps;
+  config.reg[pg::REG_GAIN_TIMING_ACQ] = number(loop, timing + "acq_sps4");
+  config.reg[pg::REG_GAIN_TIMING_TRK] = number(loop, timing + "trk_sps4");
+  config.reg[pg::REG_GAIN_FREQ_ACQ] = number(loop, freq + "acq_sps4");
+  config.reg[pg::REG_GAIN_FREQ_TRK] = number(loop, freq + "trk_sps4");
+  config.reg[pg::REG_GAIN_PHASE_ACQ] = number(loop, "gain_phase2_acq");
+  config.reg[pg::REG_GAIN_PHASE_TRK] = number(loop, "gain_phase2_trk");
+  config.reg[pg::REG_GAIN_PHINT_ACQ] = number(loop, "gain_phint2_acq");
+  config.reg[pg::REG_GAIN_PHINT_TRK] = number(loop, "gain_phint2_trk");
+  config.reg[pg::REG_LOCK_WINDOW] = pick("lock_window") | pick_or("reseed_windows", 1) << 16 |
+                                     pick_or("refine_windows", 0) << 20;
+  config.reg[pg::REG_FREQ_THRESHOLD] = pick("threshold_freq");
+  config.reg[pg::REG_TIMING_THRESHOLD] = pick("threshold_timing");
+  config.reg[pg::REG_PHASE_THRESHOLD] = pick("threshold_phase");
+  config.reg[pg::REG_FALSE_HIGH] = pick("threshold_false_high");
+  config.reg[pg::REG_FALSE_LOW] = pick("threshold_false_low");
+  config.reg[pg::REG_RESEED_JUMP] =
+      !coherent && loop.count("reseed_jump_nc_sps4") ? number(loop, "reseed_jump_nc_sps4") : number(loop, "reseed_jump");
+  config.reg[pg::REG_FREQ_SCHEDULE] = pick_or("freq_schedule", 0);
+  return config;
+}
+
 std::vector<pg::Beat> model_beats(const pg::Config &config, const pg::Profile &profile,
-                                  const std::vector<pg::IqSample> &samples, size_t count) {
-  pg::ChannelModel model(true, config, profile);
+                                  const std::vector<pg::IqSample> &samples, size_t count, bool coherent = true) {
+  pg::ChannelModel model(coherent, config, profile);
   for (size_t k = 0; k < count; ++k) model.push(samples[k].i, samples[k].q);
   model.run();
   return model.beats();
@@ -286,6 +359,142 @@ int generate(const Options &options) {
   return 0;
 }
 
+// what the registers can show of a drained channel
+struct Outcome {
+  std::vector<pg::Beat> beats;
+  unsigned lock_state = 0;
+  uint64_t counters[4] = {};
+  bool same(const Outcome &other) const {
+    if (beats.size() != other.beats.size() || lock_state != other.lock_state) return false;
+    for (unsigned k = 0; k < 4; ++k)
+      if (counters[k] != other.counters[k]) return false;
+    return true;
+  }
+};
+
+Outcome model_outcome(const pg::Config &config, const pg::Profile &profile, const std::vector<pg::IqSample> &samples,
+                      size_t count, bool coherent) {
+  pg::ChannelModel model(coherent, config, profile);
+  for (size_t k = 0; k < count; ++k) model.push(samples[k].i, samples[k].q);
+  model.run();
+  Outcome outcome;
+  outcome.beats = model.beats();
+  outcome.lock_state = model.lock_state();
+  outcome.counters[0] = model.slips();
+  outcome.counters[1] = model.locks();
+  outcome.counters[2] = model.losses();
+  outcome.counters[3] = model.false_locks();
+  return outcome;
+}
+
+// Channels of different modes through acquisition into tracking. Each channel is trimmed until its lock
+// state, its counters and its beats are the same whether or not the last samples are processed, and a
+// channel that is not in tracking at the end in the model is refused.
+int generate_traffic(const Options &options) {
+  if (options.modes.size() != options.channels.size()) fail("give one mode per channel");
+  std::map<std::string, Mode> modes;
+  for (const std::string &name : options.modes)
+    if (!modes.count(name)) modes[name] = load_mode(options.cases, name);
+
+  std::mt19937_64 random(options.seed);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::vector<pg::Config> configs;
+  std::vector<std::vector<pg::IqSample>> samples;
+  std::vector<Outcome> outcomes;
+  for (size_t k = 0; k < options.channels.size(); ++k) {
+    const Mode &mode = modes.at(options.modes[k]);
+    const pg::Config config = mode_config(mode, options.coherent);
+    pg::CpmSettings settings = mode.signal;
+    settings.sps = kSps;
+    settings.timing_offset = unit(random);
+    settings.phase_offset = 6.283185307 * unit(random);
+    settings.freq_offset = k % 2 ? -options.freq_offset : options.freq_offset;
+    settings.noise = true;
+    settings.es_n0_db = options.es_n0_db;
+    settings.seed = options.seed * 100 + options.channels[k];
+    pg::CpmModulator modulator(settings);
+    std::vector<pg::IqSample> stream = modulator.generate(size_t(options.symbols) * 4);
+    size_t count = stream.size();
+    for (;;) {
+      if (count <= kUnreadSamples) fail("no sample count gives a definite end state");
+      const Outcome all = model_outcome(config, mode.coefficients, stream, count, options.coherent);
+      const Outcome fewer = model_outcome(config, mode.coefficients, stream, count - kUnreadSamples, options.coherent);
+      if (all.same(fewer)) {
+        outcomes.push_back(all);
+        break;
+      }
+      --count;
+    }
+    if (outcomes.back().lock_state != 2 || outcomes.back().counters[1] == 0)
+      fail("channel " + std::to_string(options.channels[k]) + " (" + mode.name +
+           ") is not in tracking at the end in the model, lock state " + std::to_string(outcomes.back().lock_state));
+    stream.resize(count);
+    samples.push_back(stream);
+    configs.push_back(config);
+  }
+
+  Writer out(options.stimulus);
+  out.read(PG_ID, 0xFFFFFFFFu, PG_ID_VALUE);
+  out.read(PG_BUILD, 0xFFFFFFFFu, options.coherent ? 0x00001001u : 0x00001000u);
+  for (const auto &entry : modes) load_profile(out, entry.second.profile, entry.second.coefficients);
+  for (size_t k = 0; k < options.channels.size(); ++k) commit(out, options.channels[k], configs[k]);
+
+  // every channel at its own input rate with the jitter of the top-level bench
+  std::vector<double> accumulator(options.channels.size(), 0.0);
+  std::vector<size_t> sent(options.channels.size(), 0);
+  std::vector<std::pair<unsigned, pg::IqSample>> pending;
+  unsigned gap = 0;
+  size_t next = 0;
+  std::uniform_real_distribution<double> jitter(0.5, 1.5);
+  for (;;) {
+    bool more = false;
+    for (size_t k = 0; k < options.channels.size(); ++k) {
+      if (sent[k] == samples[k].size()) continue;
+      more = true;
+      accumulator[k] += double(configs[k].input_rate()) * jitter(random);
+      if (accumulator[k] >= double(kClockKhz)) {
+        accumulator[k] -= double(kClockKhz);
+        pending.emplace_back(options.channels[k], samples[k][sent[k]++]);
+      }
+    }
+    if (next < pending.size()) {
+      out.sample(gap, pending[next].first, pending[next].second);
+      ++next;
+      gap = 0;
+    } else if (!more) {
+      break;
+    } else {
+      ++gap;
+    }
+  }
+  out.idle(options.drain);
+
+  // end state of each channel
+  const uint32_t counter_offsets[4] = {PG_CH_SLIP_COUNT, PG_CH_LOCK_COUNT, PG_CH_LOSS_COUNT, PG_CH_FALSE_COUNT};
+  for (size_t k = 0; k < options.channels.size(); ++k) {
+    const uint32_t base = PG_CHANNEL_ADDR(options.channels[k]);
+    out.read(base + PG_CH_DROP_COUNT, 0xFFFFFFFFu, 0);
+    out.read(base + PG_CH_STATUS, 0x30u, outcomes[k].lock_state << 4);
+    for (unsigned c = 0; c < 4; ++c) out.read(base + counter_offsets[c], 0xFFFFFFFFu, uint32_t(outcomes[k].counters[c]));
+  }
+  out.end();
+
+  std::FILE *expected = std::fopen(options.expected.c_str(), "w");
+  if (!expected) fail("cannot write " + options.expected);
+  for (size_t k = 0; k < options.channels.size(); ++k) {
+    for (const pg::Beat &beat : outcomes[k].beats)
+      std::fprintf(expected, "%x %08x %010" PRIx64 "\n", options.channels[k], beat.data,
+                   (uint64_t(beat.first) << 6) | beat.count);
+    std::printf("channel %u, %s: %zu samples, %zu beats expected, lock state %u, %" PRIu64 " locks, %" PRIu64
+                " losses, %" PRIu64 " false locks, %" PRIu64 " slips\n",
+                options.channels[k], options.modes[k].c_str(), samples[k].size(), outcomes[k].beats.size(),
+                outcomes[k].lock_state, outcomes[k].counters[1], outcomes[k].counters[2], outcomes[k].counters[3],
+                outcomes[k].counters[0]);
+  }
+  std::fclose(expected);
+  return 0;
+}
+
 std::vector<Beat> read_beats(const std::string &path) {
   std::ifstream in(path);
   if (!in) fail("cannot open " + path);
@@ -349,6 +558,14 @@ int compare(const std::string &expected_path, const std::string &seen_path) {
   return failures ? 1 : 0;
 }
 
+std::vector<std::string> split(const std::string &text) {
+  std::vector<std::string> items;
+  std::istringstream list(text);
+  std::string item;
+  while (std::getline(list, item, ',')) items.push_back(item);
+  return items;
+}
+
 std::vector<unsigned> parse_channels(const std::string &text) {
   std::vector<unsigned> channels;
   std::istringstream list(text);
@@ -366,6 +583,7 @@ void usage() {
   std::fprintf(stderr,
                "usage: gate_vectors generate --stimulus FILE --expected FILE [--cases DIR] [--channels 0,9]\n"
                "                    [--symbols N] [--drain CYCLES] [--esn0 DB] [--seed N]\n"
+               "                    [--modes gmsk,2rc_h14] [--build coherent|noncoherent] [--freq CYCLES]\n"
                "       gate_vectors compare EXPECTED SEEN\n");
 }
 
@@ -400,6 +618,12 @@ int main(int argc, char **argv) {
       else if (option == "--drain") options.drain = unsigned(std::stoul(value));
       else if (option == "--esn0") options.es_n0_db = std::stod(value);
       else if (option == "--seed") options.seed = std::stoull(value);
+      else if (option == "--modes") options.modes = split(value);
+      else if (option == "--build") {
+        if (value != "coherent" && value != "noncoherent") fail("build must be coherent or noncoherent");
+        options.coherent = value == "coherent";
+      }
+      else if (option == "--freq") options.freq_offset = std::stod(value);
       else {
         usage();
         return 2;
@@ -409,7 +633,7 @@ int main(int argc, char **argv) {
       usage();
       return 2;
     }
-    return generate(options);
+    return options.modes.empty() ? generate(options) : generate_traffic(options);
   } catch (const std::exception &error) {
     std::printf("FAIL gate_vectors: %s\n", error.what());
     return 1;

@@ -25,7 +25,13 @@ module tb_gate;
   wire apb_pslverr;
   wire irq;
 
+`ifdef GATE_NONCOHERENT
+  pg_cpm_demod #(
+      .COHERENT(1'b0)
+  ) dut (
+`else
   pg_cpm_demod dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_tvalid(s_axis_tvalid),
