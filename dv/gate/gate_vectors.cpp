@@ -35,6 +35,8 @@ struct Options {
   std::vector<std::string> modes;
   bool coherent = true;
   double freq_offset = 0.002;
+  unsigned floor_windows = 0;
+  unsigned loss_windows = 0;
 };
 
 struct Beat {
@@ -403,7 +405,8 @@ int generate_traffic(const Options &options) {
   std::vector<Outcome> outcomes;
   for (size_t k = 0; k < options.channels.size(); ++k) {
     const Mode &mode = modes.at(options.modes[k]);
-    const pg::Config config = mode_config(mode, options.coherent);
+    pg::Config config = mode_config(mode, options.coherent);
+    config.reg[pg::REG_LOCK_WINDOW] |= (options.floor_windows & 3u) << 18 | (options.loss_windows & 3u) << 24;
     pg::CpmSettings settings = mode.signal;
     settings.sps = kSps;
     settings.timing_offset = unit(random);
@@ -584,6 +587,7 @@ void usage() {
                "usage: gate_vectors generate --stimulus FILE --expected FILE [--cases DIR] [--channels 0,9]\n"
                "                    [--symbols N] [--drain CYCLES] [--esn0 DB] [--seed N]\n"
                "                    [--modes gmsk,2rc_h14] [--build coherent|noncoherent] [--freq CYCLES]\n"
+               "                    [--floor-windows F] [--loss-windows B]\n"
                "       gate_vectors compare EXPECTED SEEN\n");
 }
 
@@ -624,6 +628,8 @@ int main(int argc, char **argv) {
         options.coherent = value == "coherent";
       }
       else if (option == "--freq") options.freq_offset = std::stod(value);
+      else if (option == "--floor-windows") options.floor_windows = unsigned(std::stoul(value));
+      else if (option == "--loss-windows") options.loss_windows = unsigned(std::stoul(value));
       else {
         usage();
         return 2;

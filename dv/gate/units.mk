@@ -6,7 +6,7 @@ GATE_UNITS ?= pg_scheduler pg_egress
 GATE_BUILD ?= coherent
 GATE_UNIT_CAP ?= 3221225472
 GATE_UNIT_JOBS ?= 2
-GATE_UNIT_OPT ?= -O1
+GATE_UNIT_OPT ?= -O0
 
 gate_unit_suffix := $(if $(filter noncoherent,$(GATE_BUILD)),-noncoherent,)
 gate_unit_has_build = $(shell grep -qE 'parameter\s+(bit\s+)?COHERENT\b' rtl/$(1).sv 2>/dev/null && echo 1)
@@ -30,10 +30,13 @@ GATE_TRAFFIC_SEED_noncoherent = 1
 GATE_TRAFFIC_SYMBOLS ?= $(GATE_TRAFFIC_SYMBOLS_$(GATE_BUILD))
 GATE_TRAFFIC_SEED ?= $(GATE_TRAFFIC_SEED_$(GATE_BUILD))
 GATE_TRAFFIC_DRAIN ?= 6000
+# the floor and loss-run fields of LOCK_WINDOW, 0 for the behaviour before the lock rules
+GATE_TRAFFIC_FLOOR_WINDOWS ?= 0
+GATE_TRAFFIC_LOSS_WINDOWS ?= 0
 
 GATE_UNIT_FLAGS = --cc --exe --main --timing --x-assign unique --x-initial unique --output-split 20000 \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-MULTIDRIVEN --timescale 1ns/10ps --top-module tb_gate \
-	$(if $(filter noncoherent,$(GATE_BUILD)),+define+GATE_NONCOHERENT,)
+	$(if $(filter noncoherent,$(GATE_BUILD)),+define+GATE_NONCOHERENT,) $(GATE_UNIT_VERILATOR_OPTIONS)
 
 .PHONY: gate-units gate-units-netlists
 
@@ -52,7 +55,7 @@ gate-units-netlists: gate-force $(GATE_MODELS)
 		test -f $$file || { echo "gate-units: FAIL, netlist $$file is missing (make synth-unit UNIT=name$(if $(gate_unit_suffix), BUILD=noncoherent,))"; exit 1; }; done
 	@for file in $(GATE_UNIT_NETLISTS); do \
 		unit=$$(basename $$(dirname $$(dirname $$file))); \
-		sed -n 's/^module \([^ (]*\).*/\1/p' $$file | { grep -vx "$$unit" || true; } \
+		sed -n 's/^module \([^ (]*\).*/\1/p' $$file | { grep -vx -e "$$unit" -e "\\\\.*" || true; } \
 			| awk '{ gsub(/[][\\$$.^*]/, "\\\\&"); print "s/\\(^\\|[ (]\\)" $$0 "\\([ (]\\)/\\1" $$0 "_gate\\2/" }' \
 			> $(GATE_UNIT_WORK)/netlists/$$unit.sed; \
 		sed -f $(GATE_UNIT_WORK)/netlists/$$unit.sed $$file > $(GATE_UNIT_WORK)/netlists/$$unit.v; \
@@ -85,6 +88,7 @@ gate-units: gate-units-netlists $(GATE_VECTORS)
 	@$(GATE_VECTORS) generate --stimulus $(GATE_UNIT_WORK)/stimulus.txt --expected $(GATE_UNIT_WORK)/expected.txt \
 		--cases dv/tests/cases --channels $(GATE_TRAFFIC_CHANNELS) --modes $(GATE_TRAFFIC_MODES) --build $(GATE_BUILD) \
 		--symbols $(GATE_TRAFFIC_SYMBOLS) --esn0 $(GATE_TRAFFIC_ESN0) --freq $(GATE_TRAFFIC_FREQ) \
+		--floor-windows $(GATE_TRAFFIC_FLOOR_WINDOWS) --loss-windows $(GATE_TRAFFIC_LOSS_WINDOWS) \
 		--drain $(GATE_TRAFFIC_DRAIN) --seed $(GATE_TRAFFIC_SEED) || { echo "gate-units: FAIL, no stimulus"; exit 1; }
 	@ulimit -f 1000000; $(GATE_TIME) -f "run: %e s wall, %M kB peak memory" -o $(GATE_UNIT_WORK)/run.time \
 		prlimit --as=$(GATE_UNIT_CAP) $(GATE_UNIT_WORK)/obj/Vtb_gate +stimulus=$(GATE_UNIT_WORK)/stimulus.txt \
