@@ -14,7 +14,10 @@ gate_unit_has_build = $(shell grep -qE 'parameter\s+(bit\s+)?COHERENT\b' rtl/$(1
 gate_unit_netlist = $(GATE_UNIT_DIR)/syn$(if $(call gate_unit_has_build,$(1)),$(gate_unit_suffix),)-$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 GATE_UNIT_NETLISTS = $(foreach unit,$(GATE_UNITS),$(call gate_unit_netlist,$(unit)))
-GATE_UNIT_WORK = $(GATE_DIR)/units-$(GATE_BUILD)-$(subst $(eval) ,-,$(patsubst pg_%,%,$(GATE_UNITS)))
+# submodules of the unit netlists that stay RTL, for a unit too large for the limit in one piece
+GATE_UNIT_RTL_PARTS ?=
+GATE_UNIT_WORK = $(GATE_DIR)/units-$(GATE_BUILD)-$(subst $(eval) ,-,$(patsubst pg_%,%,$(GATE_UNITS)))$(if \
+	$(strip $(GATE_UNIT_RTL_PARTS)),-rtl-$(subst $(eval) ,-,$(patsubst pg_%,%,$(GATE_UNIT_RTL_PARTS))),)
 GATE_UNIT_RTL = $(filter-out $(addprefix rtl/,$(addsuffix .sv,$(GATE_UNITS))),$(shell cat rtl/pg_rtl.f))
 
 # coherent: GMSK and quaternary 2RC lock within 3,000 symbols at 16 dB. The noncoherent 2RC window
@@ -58,8 +61,13 @@ gate-units-netlists: gate-force $(GATE_MODELS)
 		sed -n 's/^module \([^ (]*\).*/\1/p' $$file | { grep -vx -e "$$unit" -e "\\\\.*" || true; } \
 			| awk '{ gsub(/[][\\$$.^*]/, "\\\\&"); print "s/\\(^\\|[ (]\\)" $$0 "\\([ (]\\)/\\1" $$0 "_gate\\2/" }' \
 			> $(GATE_UNIT_WORK)/netlists/$$unit.sed; \
-		sed -f $(GATE_UNIT_WORK)/netlists/$$unit.sed $$file > $(GATE_UNIT_WORK)/netlists/$$unit.v; \
-		cells=$$(awk '$$1 ~ /_ASAP7_75t_[A-Z]+$$/ || $$1 ~ /^fake(ram|regfile)/ { n++ } END { print n + 0 }' $$file); \
+		sed -f $(GATE_UNIT_WORK)/netlists/$$unit.sed $$file \
+			| awk -v parts="$(GATE_UNIT_RTL_PARTS)" 'BEGIN { split(parts, list, " ") } \
+				/^module \\/ { for (k in list) if (index($$2, "\\" list[k] "$$") == 1) drop = 1 } \
+				drop { if ($$0 ~ /^endmodule/) drop = 0; next } \
+				/^  \\/ { for (k in list) if (index($$1, "\\" list[k] "$$") == 1) $$0 = "  " list[k] " " substr($$0, length($$1) + 4) } \
+				{ print }' > $(GATE_UNIT_WORK)/netlists/$$unit.v; \
+		cells=$$(awk '$$1 ~ /_ASAP7_75t_[A-Z]+$$/ || $$1 ~ /^fake(ram|regfile)/ { n++ } END { print n + 0 }' $(GATE_UNIT_WORK)/netlists/$$unit.v); \
 		echo "$$unit $$cells $$file" ; done > $(GATE_UNIT_WORK)/cells.txt
 	@awk '{ total += $$2; print "gate-units: " $$1 " at gate level, " $$2 " cells" } END { print "gate-units: " total " cells in all" }' \
 		$(GATE_UNIT_WORK)/cells.txt
