@@ -925,3 +925,139 @@ compiles in about 20 minutes on one job at under 1 GB, and a run of a few
 minutes, because the runs above spend 82 to 96 s on 9,108 cycles of a model
 of about the same C++ size. The translation does not fit under the 3.5 GB
 limit used here.
+
+Unit netlists in the RTL top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full-size netlist does not fit a gate-level simulation on the machines
+used here, so the top-level bit-exact check is met unit by unit.
+``make gate-units`` builds the RTL top with the units named in ``GATE_UNITS``
+replaced by their netlists from ``make synth-unit`` (found under
+``GATE_UNIT_DIR``), while every other unit stays RTL. ``GATE_BUILD`` selects
+the coherent or noncoherent build, and a unit with the ``COHERENT`` parameter
+then takes the netlist of that build (``build/syn-noncoherent-<unit>``). The
+unit RTL file is left out of the file list, the submodules of each netlist
+get a ``_gate`` suffix so that they cannot clash with RTL modules of the
+same name, and the functional cell models of ``make gate-cells`` are used.
+The instances keep their parameter overrides in the RTL parent. Verilator
+reports them as parameters not found, which is expected because the netlist
+has them fixed, while a port not found fails the build. The same applies
+below the unit level, for example ``GATE_UNITS=pg_mf_lane`` puts every filter
+lane at gate level inside the RTL filter bank. ``GATE_UNIT_RTL_PARTS`` names
+submodules of a unit netlist that stay RTL instead, for a unit too large for
+the memory limit in one piece. Their netlist modules are removed and their
+instances refer to the RTL module, which must then have the parameters of
+the instance as its defaults.
+
+Every flop, latch and RAM word without reset starts at a random value
+(``GATE_INIT_SEED``), as in ``gate-sim-verilator``. The traffic is written by
+``gate_vectors generate`` with ``--modes``. Channels 0 and 9
+(``GATE_TRAFFIC_CHANNELS``) run GMSK and quaternary 2RC h = 1/4
+(``GATE_TRAFFIC_MODES``) at 10,000 ksym/s and four samples per symbol, each
+with its profile in its own slot and its loop file, with the ``_nc`` keys in
+the noncoherent build. The signals are at Es/N0 16 dB with random timing and
+phase, and frequency offsets of +0.001 and -0.001 cycles per symbol. The
+coherent build runs 3,000 symbols per channel (seed 2). The noncoherent 2RC
+lock window is 1,792 symbols, so that build runs 8,000 (seed 1). Both
+channels reach tracking in the bit-true model, and the generator refuses a
+stimulus in which a channel does not. After the drain, ``DROP_COUNT``, the
+lock state in ``STATUS``, ``SLIP_COUNT``, ``LOCK_COUNT``, ``LOSS_COUNT`` and
+``FALSE_COUNT`` are read and compared with the model. Each channel is
+trimmed until its beats, lock state and counters are the same with and
+without its last 20 samples, so all of them are exact. Every output word is
+compared per channel with the model, as in ``gate-sim``.
+``GATE_TRAFFIC_FLOOR_WINDOWS`` and ``GATE_TRAFFIC_LOSS_WINDOWS`` set the floor
+and loss-run fields of ``LOCK_WINDOW`` (0 by default).
+
+Translation, compile and run each run under an address-space limit
+(``GATE_UNIT_CAP``, 3 GB), the compile with two jobs
+(``GATE_UNIT_JOBS``) at ``-O0`` (``GATE_UNIT_OPT``), and Verilator splits
+the generated code into small files (``--output-split``). The translation
+needs about 20 kB for every cell of the unit netlists, so about 140,000
+cells fit the limit. Work files are placed under
+``build/gate/units-<build>-<units>``, with the cell count of each unit in
+``cells.txt`` and the time and peak memory of each step next to its log.
+
+The runs below used the RTL of the unit netlists, ``GATE_INIT_SEED`` 1 and 16
+reset cycles, on a machine shared with other jobs. Memory is the peak
+resident size in GiB, and for the compile that of the largest compiler
+process. The synthesis time is that of the netlists in the row, from the
+synthesis step of the flow alone. The loop-filter row (which contains the
+lock monitor) is on the RTL with the floor run and the loss run and the
+model that has them, with ``GATE_TRAFFIC_FLOOR_WINDOWS=2`` and
+``GATE_TRAFFIC_LOSS_WINDOWS=2``. The other rows are on the RTL before the
+lock rules, with both fields 0. Every run passed: every output word of both
+channels equal to the model (276 beats in the coherent build, 745 in the
+noncoherent build), the lock state and counters equal to the model, and no
+dropped input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - units at gate level
+     - cells
+     - synthesis
+     - translation
+     - compile
+     - run (cycles after release)
+   * - coherent
+     - ``pg_scheduler``, ``pg_egress``
+     - 44,069
+     - 98 s, 0.36
+     - 69 s, 0.90
+     - 83 s at ``-O1``, 0.55
+     - 5 s (186,822)
+   * - coherent
+     - ``pg_ingress``
+     - 59,155
+     - 68 s, 0.45
+     - 81 s, 1.09
+     - 31 s, 0.52
+     - 29 s (186,822)
+   * - coherent
+     - ``pg_viterbi``, ``pg_bmu``
+     - 128,407
+     - 264 s, 0.55
+     - 203 s, 2.50
+     - 57 s, 0.50
+     - 58 s (186,822)
+   * - coherent
+     - ``pg_front_end``
+     - 122,326
+     - 312 s, 0.66
+     - 236 s, 2.40
+     - 66 s, 0.49
+     - 59 s (186,822)
+   * - coherent
+     - ``pg_error_detectors``
+     - 139,073
+     - 383 s, 0.72
+     - 349 s, 2.81
+     - 70 s, 0.50
+     - 53 s (186,822)
+   * - coherent
+     - ``pg_loop_filters`` with ``pg_lock_monitor``
+     - 118,947
+     - 137 s, 0.66
+     - 180 s, 2.18
+     - 39 s, 0.51
+     - 48 s (186,828)
+   * - noncoherent
+     - ``pg_viterbi`` with ``pg_vit_reference`` as RTL
+     - 113,180
+     - 470 s, 0.98
+     - 221 s, 2.05
+     - 40 s, 0.49
+     - 122 s (486,968)
+   * - noncoherent
+     - ``pg_bmu``
+     - 90,076
+     - 194 s, 0.59
+     - 112 s, 1.80
+     - 43 s, 0.49
+     - 109 s (486,968)
+
+The noncoherent ``pg_viterbi`` netlist has 218,357 cells, of which the
+per-state phase reference (``pg_vit_reference``) is about 105,000, so the
+whole unit does not fit the limit and it ran with the reference as RTL.
