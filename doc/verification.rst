@@ -982,8 +982,8 @@ The runs below used the RTL of the unit netlists, ``GATE_INIT_SEED`` 1 and 16
 reset cycles, on a machine shared with other jobs. Memory is the peak
 resident size in GiB, and for the compile that of the largest compiler
 process. The synthesis time is that of the netlists in the row, from the
-synthesis step of the flow alone. The loop-filter row (which contains the
-lock monitor) is on the RTL with the floor run and the loss run and the
+synthesis step of the flow alone. The loop-filter rows (the unit contains
+the lock monitor) are on the RTL with the floor run and the loss run and the
 model that has them, with ``GATE_TRAFFIC_FLOOR_WINDOWS=2`` and
 ``GATE_TRAFFIC_LOSS_WINDOWS=2``. The other rows are on the RTL before the
 lock rules, with both fields 0. Every run passed: every output word of both
@@ -1057,7 +1057,32 @@ dropped input.
      - 112 s, 1.80
      - 43 s, 0.49
      - 109 s (486,968)
+   * - noncoherent
+     - ``pg_loop_filters`` with ``pg_lock_monitor``
+     - 95,949
+     - 96 s, 0.59
+     - 145 s, 1.76
+     - 47 s, 0.49
+     - 123 s (486,974)
 
 The noncoherent ``pg_viterbi`` netlist has 218,357 cells, of which the
 per-state phase reference (``pg_vit_reference``) is about 105,000, so the
 whole unit does not fit the limit and it ran with the reference as RTL.
+
+These units have not yet passed at gate level in the RTL top:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - state
+   * - ``pg_mf_bank`` (about 384,000 cells)
+     - not synthesized here, because the unit is about three times the cells that fit. ``pg_mf_lane`` (91,830
+       cells, 244 s and 0.55 GiB to synthesize) is used three times in the bank, and Verilator
+       ran out of the 3 GiB limit 70 s into the translation
+   * - ``pg_apb_regs`` with ``pg_apb_channel`` (about 179,000 cells), both builds
+     - not run, above the cells that fit in one piece
+   * - ``pg_vit_reference`` of the noncoherent ``pg_viterbi`` (about 105,000 cells)
+     - not run on its own
+   * - ``pg_error_detectors``, noncoherent build
+     - not run
