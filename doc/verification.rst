@@ -1073,9 +1073,11 @@ reset cycles, on a machine shared with other jobs. Memory is the peak
 resident size in GiB, and for the compile that of the largest compiler
 process. The synthesis time is that of the netlists in the row, from the
 synthesis step of the flow alone. The loop-filter rows (the unit contains
-the lock monitor) are on the RTL with the floor run and the loss run and the
-model that has them, with ``GATE_TRAFFIC_FLOOR_WINDOWS=2`` and
-``GATE_TRAFFIC_LOSS_WINDOWS=2``. The other rows are on the RTL before the
+the lock monitor) and the register-file and filter-lane rows are on the RTL
+with the floor run and the loss run and the model that has them, with
+``GATE_TRAFFIC_FLOOR_WINDOWS=2`` and ``GATE_TRAFFIC_LOSS_WINDOWS=2``. The
+register-file and filter-lane rows ran with ``GATE_UNIT_CAP`` at 5 GB, and
+their synthesis times include the flow's timing step. The other rows are on the RTL before the
 lock rules, with both fields 0. Every run passed: every output word of both
 channels equal to the model (276 beats in the coherent build, 745 in the
 noncoherent build), the lock state and counters equal to the model, and no
@@ -1154,6 +1156,27 @@ dropped input.
      - 145 s, 1.76
      - 47 s, 0.49
      - 123 s (486,974)
+   * - coherent
+     - ``pg_apb_regs`` with ``pg_apb_channel`` as RTL
+     - 88,815
+     - 263 s, 1.08
+     - 144 s, 1.78
+     - 32 s, 0.52
+     - 44 s (186,828)
+   * - coherent
+     - ``pg_apb_channel``, all sixteen
+     - 6,818 each
+     - 20 s, 0.31
+     - 74 s, 1.45
+     - 40 s, 2.34
+     - 47 s (186,828)
+   * - coherent
+     - ``pg_mf_lane``, all three in the RTL filter bank
+     - 91,830 each
+     - 252 s, 0.55
+     - 245 s, 3.86
+     - 105 s, 0.51
+     - 87 s (186,828)
 
 The noncoherent ``pg_viterbi`` netlist has 218,357 cells, of which the
 per-state phase reference (``pg_vit_reference``) is about 105,000, so the
@@ -1166,12 +1189,12 @@ These units have not yet passed at gate level in the RTL top:
 
    * - unit
      - state
-   * - ``pg_mf_bank`` (about 384,000 cells)
-     - not synthesized here, because the unit is about three times the cells that fit. ``pg_mf_lane`` (91,830
-       cells, 244 s and 0.55 GiB to synthesize) is used three times in the bank, and Verilator
-       ran out of the 3 GiB limit 70 s into the translation
-   * - ``pg_apb_regs`` with ``pg_apb_channel`` (about 179,000 cells), both builds
-     - not run, above the cells that fit in one piece
+   * - ``pg_mf_bank`` without its lanes
+     - not run. Its three lanes passed together with a 5 GB limit, after the translation ran out of
+       the 3 GB limit 70 s in
+   * - ``pg_apb_regs`` and ``pg_apb_channel``, noncoherent build
+     - not run. In the coherent build they passed in two runs, the register file with its sixteen
+       channel blocks as RTL and the channel block alone
    * - ``pg_vit_reference`` of the noncoherent ``pg_viterbi`` (about 105,000 cells)
      - not run on its own
    * - ``pg_error_detectors``, noncoherent build
