@@ -41,11 +41,19 @@ export MACRO_PLACE_HALO = 2 2
 # layout
 export CORE_UTILIZATION ?= $(or $(utilization_$(DESIGN_NICKNAME)),40)
 export PLACE_DENSITY ?= 0.55
-export SKIP_INCREMENTAL_REPAIR = 1
 
 # Hold is repaired after clock tree synthesis on estimated wires and not again
 # after routing, so it is repaired with a margin that routed wires cannot use up.
-export HOLD_SLACK_MARGIN = 15
+# The blocks below repair again after global routing, with a wider margin.
+# Their input ports drive RAM macros directly, and the macros' clock branch is
+# mostly delay buffers, while the register tree that the port budgets are
+# referenced to comes out about 25 ps faster on global-route wires than on the
+# placement estimate. In pg_sample_fifo that left -14.1 ps of hold at BC after
+# routing, from a 15 ps margin at clock tree synthesis.
+global_route_repair_blocks = pg_sample_fifo
+global_route_repair = $(filter $(DESIGN_NICKNAME),$(global_route_repair_blocks))
+export SKIP_INCREMENTAL_REPAIR = $(if $(global_route_repair),0,1)
+export HOLD_SLACK_MARGIN = $(if $(global_route_repair),30,15)
 
 # A unit with wide configuration ports needs more die edge for its pins than
 # its cells would give. Pins sit one track apart, and these blocks get a lower
