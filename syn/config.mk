@@ -49,7 +49,9 @@ export PLACE_DENSITY ?= 0.55
 # mostly delay buffers, while the register tree that the port budgets are
 # referenced to comes out about 25 ps faster on global-route wires than on the
 # placement estimate. In pg_sample_fifo that left -14.1 ps of hold at BC after
-# routing, from a 15 ps margin at clock tree synthesis.
+# routing, from a 15 ps margin at clock tree synthesis. A 15 ps margin after
+# global routing came down to 7.3 ps once the hold buffers were legalized, so
+# these blocks use 30 ps.
 global_route_repair_blocks = pg_sample_fifo
 global_route_repair = $(filter $(DESIGN_NICKNAME),$(global_route_repair_blocks))
 export SKIP_INCREMENTAL_REPAIR = $(if $(global_route_repair),0,1)
