@@ -108,7 +108,7 @@ been measured, and checks that fail, are listed under known issues.
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.80 % of lines, 98.34 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | coherent build, on the RTL before the floor and loss runs and the size parameters of `pg_viterbi`, `pg_apb_regs`, `pg_error_detectors`, `pg_ingress` and `pg_lock_monitor`, whose defaults are proven unchanged: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane; 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build on the RTL before the floor and loss runs: 1,347,368 cells, 180,389.1 um2 including 19 macros (9,565.4 um2), WNS +256.6 ps and no violating endpoint, the worst in a filter lane's adder tree; 48 min and 5.1 GB. With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
-| layout | 7 of 23 blocks pass at both corners with every net routed and no DRC violation, among them `pg_farrow_reduced` with the Farrow's whole interpolation pipeline at +104.1 ps WC setup; the others did not finish, miss timing or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
+| layout | 9 of 23 blocks pass at both corners with every net routed and no DRC violation, among them `pg_farrow_reduced` with the Farrow's whole interpolation pipeline at +104.1 ps WC setup; the others did not finish, miss timing or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist (same RTL as the synthesis row): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
 | unit netlists inside the RTL top, bit-exact | Verilator with the functional cell models, every flop, latch and RAM word from a random start, GMSK and quaternary 2RC channels through acquisition into tracking, every output word, the lock state and the lock counters equal to the bit-true model: at gate level in passing runs are, in the coherent build, `pg_scheduler` with `pg_egress`, `pg_ingress`, `pg_viterbi` with `pg_bmu`, `pg_front_end`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor`, `pg_apb_regs` (its channel blocks as RTL), `pg_apb_channel` (all sixteen) and `pg_mf_lane` (all three), and in the noncoherent build `pg_viterbi` (its phase reference as RTL), `pg_bmu` and `pg_loop_filters` with `pg_lock_monitor`; 44,069 to 139,073 cells a run (see the verification chapter, Unit netlists in the RTL top) | `make gate-units` |
@@ -150,7 +150,7 @@ run through their repeated sub-blocks. Slack is in ps.
 
 | block | run as | cells | DRC | WC setup, hold | BC setup, hold | result |
 |---|---|---|---|---|---|---|
-| `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 9,638 | 0 | 3.1, 23.2 | 350.3, 12.6 | pass on the present RTL (18 min, 3.2 GB) |
+| `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 9,740 | 0 | 6.2, 27.1 | 346.8, 13.7 | pass on the present RTL with `REF_FLOOR` and the new `LOCK_WINDOW` fields (20 min, 3.8 GB) |
 | `pg_bmu_project` | one of four in `pg_bmu` | 7,649 | 0 | 11.0, 40.4 | 596.7, 9.3 | pass |
 | `pg_vit_best` | whole, in `pg_viterbi` | 1,165 | 0 | 365.5, 44.9 | 779.4, 25.1 | pass on the present RTL (5 min, 1.3 GB) |
 | `pg_det_project` | one of ten in `pg_error_detectors` | 4,843 | 0 | 147.6, 41.2 | 945.5, 20.7 | pass on the present RTL (24 min, 2.1 GB) |
@@ -164,12 +164,12 @@ run through their repeated sub-blocks. Slack is in ps.
 | `pg_farrow_reduced` | `pg_farrow` at two outputs, a 7-sample line, two history rows and two job slots, with the whole interpolation pipeline | 26,853 | 0 | 104.1, 41.1 | 771.4, 21.9 | pass on the present RTL with Booth multipliers (52 min, 8.1 GB) |
 | `pg_mf_lane_6tap` | one `pg_mf_lane` at 6 taps | 27,078 | | | | not run |
 | `pg_profile_store_2profile` | `pg_profile_store` at two profiles | 27,404 | | | | not run |
-| `pg_bmu_reduced` | `pg_bmu` at one branch end, two projections and one channel and profile of configuration | 21,312 | | | | not run |
+| `pg_bmu_reduced` | `pg_bmu` at one branch end, two projections and one channel and profile of configuration | 19,151 | 0 | 305.5, 40.0 | 930.6, 19.7 | pass (46 min, 5.9 GB), on the RTL before the channel configuration grew by the floor and loss fields, which this unit leaves unused |
 | `pg_viterbi_reduced` | `pg_viterbi` at two ending states a cycle (eight states) and two channels and profiles of configuration | 22,580 | | | | not run |
 | `pg_apb_regs_reduced` | `pg_apb_regs` at two channels and one profile | 35,394 | | | | not run |
 | `pg_ingress_reduced` | `pg_ingress` at eight channels and four write-queue words | 26,938 | | | | not run |
-| `pg_lock_monitor_reduced` | `pg_lock_monitor` (47,240 cells) at four channels | 19,627 | | | | not run |
-| `pg_sample_fifo` | whole, in `pg_ingress` | 10,090 | 0 | 509.4, 0.2 | 572.9, -14.1 | fail in its first attempt, every net routed (36 min, 6.4 GB): BC hold from the write-data inputs, with their minimum input delay of 20 ps, straight to the data pins of the RAM macros (TNS -2,904.1 ps), which hold repair left |
+| `pg_lock_monitor_reduced` | `pg_lock_monitor` (49,246 cells) at four channels | 20,838 | 0 | 386.9, 28.9 | 757.2, 15.0 | pass on the present RTL with the floor and loss runs (43 min, 6.7 GB) |
+| `pg_sample_fifo` | whole, in `pg_ingress` | 10,090 | 0 | 509.4, 0.2 | 572.9, -14.1 | fail in its first attempt, every net routed (36 min, 6.4 GB): BC hold from the write-data inputs, with their minimum input delay of 20 ps, straight to the data pins of the RAM macros (TNS -2,904.1 ps). The cause: the clock tree of the reference register grows about 25 ps faster at BC once wires are routed, while the macros' clock branch of delay buffers barely changes, so the input hold margin of +16.7 ps at clock tree synthesis is lost after it. The second attempt repairs hold again after global routing with a 30 ps margin for this block alone (`syn/config.mk`), which reached +7.3 ps after legalization in a trial on global routing; not yet routed |
 | `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
 
 `pg_farrow`, `pg_mf_lane`, `pg_profile_store`, `pg_bmu`, `pg_viterbi`,
@@ -199,7 +199,7 @@ without failing the per-landing run.
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol (coherent) and 3e-3 (noncoherent). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
-| Layout passes for 7 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. `pg_sample_fifo` routes with no DRC violation in its first attempt but misses BC hold by 14.1 ps from its write-data inputs to the RAM macros. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the eight reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
+| Layout passes for 9 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_lock_monitor_reduced`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, `pg_bmu_reduced` on the RTL before the floor and loss fields, which it leaves unused, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. `pg_sample_fifo` routes with no DRC violation in its first attempt but misses BC hold by 14.1 ps from its write-data inputs to the RAM macros, and its second attempt with hold repaired after global routing was not run to the end. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the six reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted within the memory rule of this machine. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | Some units have not passed at gate level inside the RTL top (`make gate-units`) | The own logic of `pg_mf_bank` around its lanes, the per-state phase reference of the noncoherent `pg_viterbi`, the noncoherent `pg_error_detectors` and the noncoherent register file were not run. Translation takes about 20 kB a cell, so a run fits about 140,000 cells under a 3 GB limit and about 240,000 under 5 GB |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
