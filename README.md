@@ -186,6 +186,31 @@ smallest sizes for a block of about 30,000 cells, and the paths between
 units, which are checked only against port budgets of 30 % of the period.
 These need a hierarchical layout that places the routed sub-blocks as macros.
 
+## Release 1.0
+
+Release 1.0 is the coherent and the noncoherent build of `pg_cpm_demod` as
+described above: ingress with per-channel SRAM partitions, carrier NCO and
+derotator, cubic Farrow interpolator, matched-filter bank, branch-metric
+unit, Viterbi engine, error detectors, loop filters, lock and false-lock
+monitor, scheduler with admission control, egress and the APB register file,
+with the three run-time modes loaded as profiles. Its figures are those of
+Measured results, each with the make target that measured it, and its known
+issues are the list below.
+
+Checked against the release rule of the requirements:
+
+| rule | state |
+|---|---|
+| every feature built | met. Every unit and mode of the requirements runs at the top level in both builds |
+| no known data corruption or hang | met on the known-issues list. Every listed failure is a missed figure or a bound that a test measures, and every channel of every test is bit-exact against the bit-true model. A channel whose input stops holds its last samples until input resumes |
+| targets measured | detection loss, GMSK acquisition, false lock, isolation, S-curves and the service bound are met. Quaternary acquisition from a quarter of the symbol rate is missed and listed |
+| `make pnr` for every block | not met: 9 of 23 blocks pass |
+| synthesized netlist in one top-level test | met unit by unit for most units (`make gate-units`). The filter bank's own logic around its lanes and some noncoherent units have not run at gate level |
+
+Release 1.0 is therefore not declared. The lines that keep it back are the
+layout of the blocks that have not passed and the unit netlists that have
+not run at gate level, both listed below.
+
 ## Known issues
 
 Each line is a check that fails, a target that is missed or not yet
