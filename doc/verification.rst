@@ -1073,10 +1073,10 @@ reset cycles, on a machine shared with other jobs. Memory is the peak
 resident size in GiB, and for the compile that of the largest compiler
 process. The synthesis time is that of the netlists in the row, from the
 synthesis step of the flow alone. The loop-filter rows (the unit contains
-the lock monitor) and the register-file and filter-lane rows are on the RTL
+the lock monitor) and the register-file and filter-bank rows are on the RTL
 with the floor run and the loss run and the model that has them, with
 ``GATE_TRAFFIC_FLOOR_WINDOWS=2`` and ``GATE_TRAFFIC_LOSS_WINDOWS=2``. The
-register-file and filter-lane rows ran with ``GATE_UNIT_CAP`` at 5 GB, and
+register-file and filter-bank rows ran with ``GATE_UNIT_CAP`` at 5 GB, and
 their synthesis times include the flow's timing step. The other rows are on the RTL before the
 lock rules, with both fields 0. Every run passed: every output word of both
 channels equal to the model (276 beats in the coherent build, 745 in the
@@ -1171,6 +1171,13 @@ dropped input.
      - 40 s, 2.34
      - 47 s (186,828)
    * - coherent
+     - ``pg_mf_bank`` with ``pg_mf_lane`` as RTL
+     - 116,564
+     - 1,031 s, 1.58
+     - 368 s, 2.03
+     - 43 s, 0.53
+     - 51 s (186,828)
+   * - coherent
      - ``pg_mf_lane``, all three in the RTL filter bank
      - 91,830 each
      - 252 s, 0.55
@@ -1189,9 +1196,6 @@ These units have not yet passed at gate level in the RTL top:
 
    * - unit
      - state
-   * - ``pg_mf_bank`` without its lanes
-     - not run. Its three lanes passed together with a 5 GB limit, after the translation ran out of
-       the 3 GB limit 70 s in
    * - ``pg_apb_regs`` and ``pg_apb_channel``, noncoherent build
      - not run. In the coherent build they passed in two runs, the register file with its sixteen
        channel blocks as RTL and the channel block alone

@@ -111,7 +111,7 @@ been measured, and checks that fail, are listed under known issues.
 | layout | 9 of 23 blocks pass at both corners with every net routed and no DRC violation, among them `pg_farrow_reduced` with the Farrow's whole interpolation pipeline at +104.1 ps WC setup; the others did not finish, miss timing or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist (same RTL as the synthesis row): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
-| unit netlists inside the RTL top, bit-exact | Verilator with the functional cell models, every flop, latch and RAM word from a random start, GMSK and quaternary 2RC channels through acquisition into tracking, every output word, the lock state and the lock counters equal to the bit-true model: at gate level in passing runs are, in the coherent build, `pg_scheduler` with `pg_egress`, `pg_ingress`, `pg_viterbi` with `pg_bmu`, `pg_front_end`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor`, `pg_apb_regs` (its channel blocks as RTL), `pg_apb_channel` (all sixteen) and `pg_mf_lane` (all three), and in the noncoherent build `pg_viterbi` (its phase reference as RTL), `pg_bmu` and `pg_loop_filters` with `pg_lock_monitor`; 44,069 to 139,073 cells a run (see the verification chapter, Unit netlists in the RTL top) | `make gate-units` |
+| unit netlists inside the RTL top, bit-exact | Verilator with the functional cell models, every flop, latch and RAM word from a random start, GMSK and quaternary 2RC channels through acquisition into tracking, every output word, the lock state and the lock counters equal to the bit-true model: at gate level in passing runs are, in the coherent build, `pg_scheduler` with `pg_egress`, `pg_ingress`, `pg_viterbi` with `pg_bmu`, `pg_front_end`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor`, `pg_apb_regs` (its channel blocks as RTL), `pg_apb_channel` (all sixteen), `pg_mf_lane` (all three) and `pg_mf_bank` (its lanes as RTL), so every unit of the coherent build, and in the noncoherent build `pg_viterbi` (its phase reference as RTL), `pg_bmu` and `pg_loop_filters` with `pg_lock_monitor`; 44,069 to 139,073 cells a run (see the verification chapter, Unit netlists in the RTL top) | `make gate-units` |
 
 Unit synthesis at the slow corner and 600 MHz before placement, from
 `make synth-unit UNIT=name`, with the array multipliers used before the flow
@@ -127,7 +127,7 @@ With Booth multipliers `pg_farrow` alone has 56,035 cells and +264.5 ps
 | `pg_ingress` | 58,379 | 13,377.5 (2 macros) | +337.8 ps |
 | `pg_scheduler` | 16,216 | 2,327.6 | +302.5 ps |
 | `pg_front_end` | 120,937 | 14,994.0 | +71.4 ps |
-| `pg_mf_bank` | 383,825 | 50,691.2 (8 macros) | +134.3 ps |
+| `pg_mf_bank` | 383,825 | 50,691.2 (8 macros) | +134.3 ps (389,465 cells, 50,958.7 um2 and +220.0 ps with Booth multipliers on the present RTL) |
 | `pg_bmu` | 78,045 | 8,760.0 | +451.0 ps |
 | `pg_viterbi` | 53,772 | 7,736.9 (5 macros) | +457.5 ps |
 | `pg_error_detectors` | 134,086 | 17,175.4 | +249.7 ps |
@@ -205,7 +205,7 @@ Checked against the release rule of the requirements:
 | no known data corruption or hang | met on the known-issues list. Every listed failure is a missed figure or a bound that a test measures, and every channel of every test is bit-exact against the bit-true model. A channel whose input stops holds its last samples until input resumes |
 | targets measured | detection loss, GMSK acquisition, false lock, isolation, S-curves and the service bound are met. Quaternary acquisition from a quarter of the symbol rate is missed and listed |
 | `make pnr` for every block | not met: 9 of 23 blocks pass |
-| synthesized netlist in one top-level test | met unit by unit for most units (`make gate-units`). The filter bank's own logic around its lanes and some noncoherent units have not run at gate level |
+| synthesized netlist in one top-level test | met unit by unit for every unit of the coherent build (`make gate-units`). The units that differ in the noncoherent build have run at gate level except the per-state phase reference of `pg_viterbi` and `pg_error_detectors` |
 
 Release 1.0 is therefore not declared. The lines that keep it back are the
 layout of the blocks that have not passed and the unit netlists that have
@@ -226,7 +226,7 @@ without failing the per-landing run.
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
 | Layout passes for 9 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_lock_monitor_reduced`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, `pg_bmu_reduced` on the RTL before the floor and loss fields, which it leaves unused, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. `pg_sample_fifo` routes with no DRC violation in its first attempt but misses BC hold by 14.1 ps from its write-data inputs to the RAM macros, and its second attempt with hold repaired after global routing was not run to the end. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the six reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted within the memory rule of this machine. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
-| Some units have not passed at gate level inside the RTL top (`make gate-units`) | The own logic of `pg_mf_bank` around its lanes, the per-state phase reference of the noncoherent `pg_viterbi`, the noncoherent `pg_error_detectors` and the noncoherent register file were not run. Translation takes about 20 kB a cell, so a run fits about 140,000 cells under a 3 GB limit and about 240,000 under 5 GB |
+| Some noncoherent units have not passed at gate level inside the RTL top (`make gate-units`) | The per-state phase reference of the noncoherent `pg_viterbi`, the noncoherent `pg_error_detectors` and the noncoherent register file were not run. Translation takes about 20 kB a cell, so a run fits about 140,000 cells under a 3 GB limit and about 240,000 under 5 GB |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
 | The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
 | A loss in 2RC can be reported later than `(B + 1) W + 9` jobs, and noncoherent 2RC and GMSK keep a loss run of one window (`make signal-lock-rules`) | After a frequency step of 0.1 cycles per symbol some windows stay frequency and timing good. Coherent 2RC with `B = 2` reported the step in 40 of 40 runs, 31 within `3 W + 9` jobs and all within 1,352. Noncoherent 2RC with `B = 2` missed 2 of 39 steps whose windows alternated between bad and good, so it keeps `B = 1`, with 14 false losses in 597 windows at 10 dB and 6 in 631 at 12 dB. A loss back to state 0 still restarts the frequency gain schedule |
