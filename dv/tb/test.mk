@@ -63,6 +63,9 @@ top_tb_harness_flags = --output-split-cfuncs 1000 -MAKEFLAGS "OPT_FAST='-O2 -flt
 # flags. The verdict of the training run is not used, and the test runs again in test-top. The
 # instrumented build skips link-time optimization, which saves a fifth of its time and gives the
 # same profile, because the counters are placed before the link.
+# The harnesses are compiled without ccache. A cached instrumented object from one harness keeps
+# the profile path of the harness that compiled it, so its counters land in the wrong folder and
+# the optimized build then stops on a profile that does not match its source.
 TOP_TB_TRAINING ?= reconfigure
 TOP_TB_PROFILE_GENERATE := -fprofile-generate -fno-lto
 TOP_TB_PROFILE_USE := -fprofile-use -fprofile-partial-training -Wno-missing-profile
@@ -70,7 +73,7 @@ top_tb_train = rm -f $(addprefix $(1)/,build.log *.gcda *.o *.a *.gch)
 top_tb_trained = $(2) $(1)/Vtb_train $(TOP_TB_TRAINING) --seed 1 > $(1)/training.log 2>&1 || true; \
 	rm -f $(addprefix $(1)/,*.o *.a *.gch Vtb_train)
 
-top_tb_coverage_verilate = $(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique \
+top_tb_coverage_verilate = OBJCACHE= $(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique \
 	--x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod \
 	-GCOHERENT=$(TOP_TB_$(TOP_TB_BUILD)_PARAM) --coverage-line --coverage-user $(call top_tb_harness_flags,$(1)) \
 	-f $(TOP_TB_SIM_F) $(COVERAGE_TOP_SV) -Mdir $(@D) -o $(2) \
@@ -97,7 +100,7 @@ TOP_TB_PLAIN_HARNESSES := $(foreach build,$(TOP_TB_BUILDS),$(TOP_TB_DIR)/$(build
 TOP_TB_PLAIN_TESTS += mode_change noise_only noise_only_3rc ber_2rc_h14 ber_3rc_h12 isolate_reconfigure \
 	isolate_flood isolate_noise reset_neighbours reset_in_flight slow_channel pull_in
 
-top_tb_plain_verilate = $(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique \
+top_tb_plain_verilate = OBJCACHE= $(VERILATOR) --cc --exe --build -j $(TOP_TB_BUILD_JOBS) --assert --x-assign unique \
 	--x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module pg_cpm_demod -GCOHERENT=$(TOP_TB_$*_PARAM) \
 	$(call top_tb_harness_flags,$(1)) -f $(TOP_TB_SIM_F) -Mdir $(TOP_TB_DIR)/$* -o $(2) \
 	-CFLAGS "$(TOP_TB_CFLAGS) -DPG_TB_COHERENT=$(TOP_TB_$*_PARAM)" \
