@@ -560,8 +560,9 @@ harness and write no database: ``mode_change``, ``noise_only``,
 ``isolate_*`` tests, ``reset_neighbours``, ``reset_in_flight``,
 ``slow_channel``, ``pull_in`` and the simulations of ``target-acquisition``
 and ``target-false-lock-rtl``. They are checked in full in the same way. The
-other top-level runs and the two unit benches reach 97.80 % of lines and
-98.34 % of branches and every cover point of the test plan where it is
+other top-level runs and the two unit benches reached 97.80 % of lines and
+98.34 % of branches on an earlier tree (97.50 % and 97.91 % on the present
+one) and every cover point of the test plan where it is
 required, against 98.38 % and 98.41 % with the nine tests from
 ``ber_2rc_h14`` to ``pull_in`` added, which is the figure of the merged
 databases of one per-landing run recomputed without them.
@@ -572,7 +573,11 @@ is not used, and the second is optimized with the profile that run wrote.
 This took 30 to 70 % off the CPU time of the simulations tried
 (``reset_neighbours`` 32.0 to 17.1 s, ``ber_2rc_h14`` 39.8 to 28.0 s on the
 plain harness, ``track_8db`` 24.2 to 10.3 s on the coverage harness) and
-adds 55 to 120 s to each harness build. Both are compiled with their generated functions split at 1,000
+adds 55 to 120 s to each harness build. The harnesses are compiled without
+ccache, because a cached instrumented object keeps the profile path of the
+harness that first compiled it. With the profile builds a per-landing run on
+a clean clone took 12 minutes 15 seconds of wall time and 86 minutes of CPU
+time on eight cores with nothing beside it. Both are compiled with their generated functions split at 1,000
 statements (``--output-split-cfuncs``) and with link-time optimization. A
 few unsplit functions of 10,000 to 20,000 lines took the compiler most of
 the build, and link-time optimization inlines the assertion-control query
