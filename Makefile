@@ -4,6 +4,7 @@ SHELL := /bin/bash
 
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 PYTHON ?= python3
 CXX ?= g++
@@ -61,12 +62,19 @@ export RECIPE_TARGET = $@
 endif
 
 .PHONY: help lint elab test formal coverage coefficients sine-table \
-	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "targets: lint elab test formal coverage mutants synth pnr coefficients sine-table"
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# every RTL file as the formatter writes it, with its default style
+lint-format: | build
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint-format: FAIL, $(VERIBLE_FORMAT) is not on PATH"; exit 1; }
+	@failed=0; for file in rtl/*.sv; do \
+		$(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "lint-format: $$file differs from its formatted text"; failed=1; }; \
+	done; test $$failed -eq 0 && echo "lint-format: $$(ls rtl/*.sv | wc -l) files formatted"
 
 $(addprefix lint-,$(BUILDS)): lint-%: | build
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GCOHERENT=$($*_PARAM) \

@@ -120,7 +120,9 @@ module pg_mf_lane
               {1'b0, operand_tap_s1[t][TAP_HALF_W-1:0]}
           );
           product_high_s2[c][t] <= PARTIAL_HIGH_W'(operand_sample_s1[c][t])
-              * PARTIAL_HIGH_W'($signed(operand_tap_s1[t][TAP_W-1:TAP_HALF_W]));
+              * PARTIAL_HIGH_W'($signed(
+              operand_tap_s1[t][TAP_W-1:TAP_HALF_W]
+          ));
         end
       end
     end
