@@ -765,7 +765,12 @@ The generated loop files hold these settings. Bandwidths are ``B T_s`` for
 acquisition and tracking. Thresholds are register values for the window
 ``W``, in the units of the sums above, and the double-precision model forms
 the same statistics in the same units, so they apply to both models
-unchanged. A waived threshold is ``0x80000000``.
+unchanged. A waived threshold is ``0x80000000``. A first-order gain is
+``4 B T_s / k_p``, where ``k_p`` is the slope of the detector's S-curve at
+its zero crossing. The second-order phase loop has a damping factor of
+``1/sqrt(2)``, and its proportional and integral gains follow from its
+bandwidth and the PED slope. ``make coefficients`` computes the slopes and
+gains.
 
 =========  ============  ====  ==========  ==========  ==========  ==========  ===========  ===========
 mode       build         W     timing      frequency   phase       frequency   phase        timing

@@ -108,6 +108,14 @@ at most 4 on-time, 3 early, 3 late and 1 mid output, which covers every
 configuration that admission accepts. The remaining 8 multipliers would not
 add a whole lane, so they are not built.
 
+Viterbi engine
+--------------
+
+The branch-metric unit sends the metrics of four ending states in each of
+the four cycles of a job, four branches each, and the engine compares all
+16 branches of a cycle in parallel, so a 16-state trellis takes the four
+cycles of one slot.
+
 Per-channel context
 -------------------
 

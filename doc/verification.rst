@@ -299,7 +299,7 @@ Over the channels of one Es/N0 point, the RTL may make at most 1.3 times the
 bit errors of the double-precision model plus 10. Every channel is counted.
 A channel that never reaches tracking, is not in tracking at the end, or
 decides at a bit error rate above 5 % after symbol 3,000 in either model is
-reported as hung, and a hung channel fails the test. The error bound checks
+reported as unlocked, and an unlocked channel fails the test. The error bound checks
 the fixed-point datapath against the reference and is not a performance
 target.
 
