@@ -558,7 +558,7 @@ so the longest tests, those of ``TOP_TB_PLAIN_TESTS``, run on the plain
 harness and write no database: ``mode_change``, ``noise_only``,
 ``noise_only_3rc``, ``ber_2rc_h14``, ``ber_3rc_h12``, the three
 ``isolate_*`` tests, ``reset_neighbours``, ``reset_in_flight``,
-``slow_channel``, ``pull_in`` and the simulations of ``target-acquisition``
+``slow_channel``, ``pull_in``, ``acquire_quarter_*`` and the simulations of ``target-acquisition``
 and ``target-false-lock-rtl``. They are checked in full in the same way. The
 other top-level runs and the two unit benches reached 97.80 % of lines and
 98.34 % of branches on an earlier tree (97.50 % and 97.91 % on the present
@@ -567,7 +567,8 @@ required, against 98.38 % and 98.41 % with the nine tests from
 ``ber_2rc_h14`` to ``pull_in`` added, which is the figure of the merged
 databases of one per-landing run recomputed without them.
 
-Both harnesses are compiled twice with a profile of the compiler. The first
+The coverage and plain harnesses of both builds are compiled twice with a
+profile of the compiler. The first
 build is instrumented and runs ``reconfigure`` on test seed 1, whose verdict
 is not used, and the second is optimized with the profile that run wrote.
 This took 30 to 70 % off the CPU time of the simulations tried

@@ -95,7 +95,7 @@ been measured, and checks that fail, are listed under known issues.
 | loss of lock after a run of bad windows, quaternary BER runs (test seed 1) | coherent 2RC at 10 dB with a run of two windows: one lock and no loss on each of six channels, all tracking at the end (with one window: 2 to 6 locks and 2 to 5 losses per channel, and channel 5 outside tracking at the end); at 12 dB one lock and no loss each (before, 1 to 3 locks). 3RC and noncoherent 2RC, which keep a run of one window, unchanged. Double-precision model on tuning seeds: coherent 2RC false losses in tracking from 106 in 3,491 windows to 4 in 4,860 at 10 dB | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`), `make signal-lock-rules` |
 | quaternary BER against the double-precision model on the same input, 10 and 12 dB, every channel counted | coherent 2RC 1.038e-2 and 1.479e-3 (1.043e-2 and 1.459e-3 with a loss run of one window); coherent 3RC 5.05e-3 and 9.41e-4 (5.06e-3 and 9.26e-4); noncoherent 2RC 1.375e-2 and 2.10e-3 (1.390e-2 and 2.15e-3); noncoherent 3RC 6.28e-3 and 1.04e-3 (6.36e-3 and 9.96e-4); every channel bit-exact | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`) |
 | mode change, one channel through GMSK, 3RC, 2RC and GMSK beside eleven at 10 Msym/s | both builds: every mode reaches tracking with no decision error after lock, the eleven neighbours identical to their solo runs | `make test-top` (`mode_change`) |
-| isolation, twelve channels at 10 Msym/s with one reconfigured, one flooded or one fed noise | eleven neighbours identical beat for beat to their solo runs on the RTL in both builds; worst lag 3 jobs (allowance 5) and 35 decisions (allowance 71) | `make test-top` (`isolate_*`) |
+| isolation, twelve channels at 10 Msym/s with one reconfigured, one flooded or one fed noise | eleven neighbours identical beat for beat to their solo runs on the RTL in both builds; worst lag 3 jobs (allowance 5) and 35 decisions (allowance 71). The allowances are the fixed lag of the staging word, the scheduler bound, the jobs in flight and the output word, plus the requirement's one symbol per 10,000 (verification chapter, Isolation) | `make test-top` (`isolate_*`) |
 | 50 ksym/s channel beside eleven at 10 Msym/s | bit-exact in both builds; longest wait with credit 45 cycles (bound 116 coherent, 120 noncoherent), longest credit-limited wait 11,316 cycles (bound 11,356) | `make test-top` (`slow_channel`) |
 | soft reset under full traffic, access and beat in the first cycle after it | neighbours identical to their solo runs, every dropped beat counted, six contexts with at least 200 decisions after each reset | `make test-top` (`reset_neighbours`) |
 | commits, soft resets, shadow writes and the output reserve where they meet | output queue filled to its reserve under long stalls, flushes racing grants in every slot phase, soft reset during a flush, shadow writes during admission, `CMD.commit` in the apply cycle, jobs in flight at a soft reset and out-of-range profile headers, all passing in both builds with every word bit-exact | `make test-top` (`reserve_*`, `reset_*`, `shadow_admission`, `commit_at_apply`, `profile_header`) |
@@ -214,9 +214,12 @@ not run at gate level, both listed below.
 ## Known issues
 
 Each line is a check that fails, a target that is missed or not yet
-measured, or a weakness found by a test or by reasoning. Failing checks are
-also listed in `dv/known_issues.txt`, so they run and print their failure
-without failing the per-landing run.
+measured, or a weakness found by a test or by reasoning. A check of the
+per-landing run that fails is also listed in `dv/known_issues.txt`, so it
+runs and prints its failure without failing that run. No check of the
+per-landing run fails at present, so the file is empty. The figure runs
+outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
+`make pnr`, `make gate-units`) print their failures as failures.
 
 | issue | reason |
 |---|---|
@@ -225,9 +228,10 @@ without failing the per-landing run.
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
 | Layout passes for 9 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_lock_monitor_reduced`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, `pg_bmu_reduced` on the RTL before the floor and loss fields, which it leaves unused, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. `pg_sample_fifo` routes with no DRC violation in its first attempt but misses BC hold by 14.1 ps from its write-data inputs to the RAM macros, and its second attempt with hold repaired after global routing was not run to the end. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the six reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
-| The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted within the memory rule of this machine. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
+| The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | Some noncoherent units have not passed at gate level inside the RTL top (`make gate-units`) | The per-state phase reference of the noncoherent `pg_viterbi`, the noncoherent `pg_error_detectors` and the noncoherent register file were not run. Translation takes about 20 kB a cell, so a run fits about 140,000 cells under a 3 GB limit and about 240,000 under 5 GB |
-| A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word |
+| A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word. They are processed when input resumes, and a soft reset or a commit that starts a new context discards them |
+| The size parameters of the layout blocks are proven to leave the shipped build unchanged except in four units (verification chapter, Layout size parameters) | The noncoherent `pg_bmu` proof was undecided after 20 minutes, the noncoherent `pg_viterbi` proof ran out of its 2 GB cap with 24,042 of 26,314 points proven and none failed, the noncoherent `pg_apb_regs` was not checked, and `pg_profile_store` was checked by random writes and reads only. Every unit bench and top-level test runs at the shipped sizes, bit-exact against the bit-true model in both builds |
 | The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
 | A loss in 2RC can be reported later than `(B + 1) W + 9` jobs, and noncoherent 2RC and GMSK keep a loss run of one window (`make signal-lock-rules`) | After a frequency step of 0.1 cycles per symbol some windows stay frequency and timing good. Coherent 2RC with `B = 2` reported the step in 40 of 40 runs, 31 within `3 W + 9` jobs and all within 1,352. Noncoherent 2RC with `B = 2` missed 2 of 39 steps whose windows alternated between bad and good, so it keeps `B = 1`, with 14 false losses in 597 windows at 10 dB and 6 in 631 at 12 dB. A loss back to state 0 still restarts the frequency gain schedule |
 | The 3RC floor is crossed by noise at about Es/N0 0 dB and by carriers slipping by 3e-2 cycles per symbol or more (`make signal-lock-rules`) | The floor is an absolute level of `c_ref`, which scales with the input and noise power. At a noise power of 0 dB it re-seeded 32 and 13 of 180 windows of noise-only channels in the two builds, which count false locks and raise the false-lock event but never reach tracking, and in 1,440 acquisition runs per build it re-seeded 7 and 21 times, costing a timing pull-in. A false point whose `c_ref` alternates between frequency good and below the floor still passes through state 0 unless `floor_windows` is 1, as the 3RC loop files set it |
