@@ -305,21 +305,24 @@ target.
 
 ``make quaternary-draws`` runs both tests in both builds on test seeds 2, 3
 and 4, whose offsets, symbols and noise differ from those of the per-landing
-runs (test seed 1). It ran once on the present RTL and loop files, every
-channel bit-exact against the bit-true model, with nine of twelve runs
-passing. The three failures are at 10 dB.
+runs (test seed 1). On the present RTL and loop files every channel is
+bit-exact against the bit-true model, and ten of twelve runs pass. The two
+failures are noncoherent 3RC at 10 dB.
 
 ===========================  ====  ===========================================
 run                          seed  result
 ===========================  ====  ===========================================
-``coherent.ber_2rc_h14``     3     channel 3 (stream 72003) outside tracking at
-                                   the end in both models
-``noncoherent.ber_3rc_h12``  2     channel 2 (stream 73002) never in tracking in
-                                   the RTL and stuck in the double-precision
-                                   model, so the RTL errors exceed the bound
-``noncoherent.ber_3rc_h12``  3     channel 1 (stream 73001) stuck in the RTL
-                                   and not in the double-precision model, so
-                                   the RTL errors exceed the bound
+``noncoherent.ber_3rc_h12``  2     channel 2 (stream 73002) re-seeded five
+                                   times from a timing false point and not in
+                                   tracking at the end in the RTL. The
+                                   double-precision model locks at job 16,401
+                                   but decides correctly only from about
+                                   symbol 9,300, above the 5 % limit
+``noncoherent.ber_3rc_h12``  3     channel 1 (stream 73001) locks one symbol
+                                   over at job 20,506 after two re-seeds in
+                                   the RTL, so its errors from symbol 3,000
+                                   exceed the limit. The double-precision
+                                   model locks at job 12,296
 ===========================  ====  ===========================================
 
 Lock-monitor runs
