@@ -223,7 +223,7 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 
 | issue | reason |
 |---|---|
-| Quaternary lock at 10 dB fails on two fresh draws in noncoherent 3RC (`make quaternary-draws`, 10 of 12 runs pass on the present RTL, 11 min 58 s of wall time) | Every channel of every run is bit-exact against the bit-true model, and every coherent and noncoherent 2RC run passes (coherent 2RC decides at a bit error rate of 1.07e-2 to 1.13e-2 at 10 dB, near the limit of the lock definition). In seed 2 the timing of stream 73002 settles at a false point about 1.4 samples from the true one. In some windows its reference sum lies just above the floor and its monitor sum inside the band, and each re-seed of one sample leaves it on the side of the false point, so only the fifth re-seed, at job 32,812, reaches the true point and the channel ends in state 3. The double-precision model leaves after its first re-seed and locks at job 16,401. In seed 3 both models of the RTL pull stream 73001 to a false point, and it locks one symbol over at job 20,506 after two re-seeds, while the double-precision model locks at job 12,296. The test counts errors from symbol 3,000, so each late lock exceeds its 5 % limit. Before the floor and loss runs 9 of 12 passed |
+| Quaternary lock at 10 dB fails on two fresh draws in noncoherent 3RC (`make quaternary-draws`, 10 of 12 runs pass on the present RTL, 11 min 58 s of wall time) | Every channel of every run is bit-exact against the bit-true model, and every coherent and noncoherent 2RC run passes (coherent 2RC decides at a bit error rate of 1.07e-2 to 1.13e-2 at 10 dB, near the limit of the lock definition). In seed 2 the timing of stream 73002 settles at a false point about 1.4 samples from the true one. In some windows its reference sum lies just above the floor and its monitor sum inside the band, and each re-seed of one sample leaves it on the side of the false point, so only the fifth re-seed, at job 32,812, reaches the true point and the channel ends in state 3. The double-precision model leaves after its first re-seed and locks at job 16,401. In seed 3 the RTL and the bit-true model pull stream 73001 to a false point, and it locks one symbol over at job 20,506 after two re-seeds, while the double-precision model locks at job 12,296. The test counts errors from symbol 3,000, so each late lock exceeds its 5 % limit. Before the floor and loss runs 9 of 12 passed |
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol (coherent) and 3e-3 (noncoherent). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
