@@ -338,7 +338,36 @@ windows. A run whose last window is not frequency good ends in lock state 0
 and restarts the schedule, and any other in state 1 with the schedule kept.
 A commit, a soft reset and an S-curve probe are placed in the middle of both
 kinds of run, and the random scenarios draw ``F``, ``B`` and ``REF_FLOOR``
-beside ``Q`` and ``R``. ``unit-model`` compares every judgement with
+beside ``Q`` and ``R``.
+
+In the random scenarios ten of sixteen channels, or four of eight, are
+steered toward the runs. Such a channel keeps a random configuration but
+has a pulse of its own for the monitor, the TED and the PED. Its thresholds,
+floor and false-lock band are placed halfway between the window sums of a few
+stimulus templates, which the bit-true model gives for that configuration
+across every change of template. At the start of each window the bench
+picks the template from the lock state and the runs of the model, and it
+places a commit or a soft reset while a run is under way. The steered
+channels take ``R``, ``B`` and ``F`` from 0 to 3 in turn as their goals.
+Every seed must reach the following in both builds, or the bench fails:
+
+- a re-seed from tracking after a run of ``R`` false-lock windows for each
+  ``R``, and a run lowered by a clean window
+- for each ``B``, a loss whose last window is frequency good and one whose
+  last window is not, a bad window after the loss, and the bad runs of every
+  length below ``B`` that a good window ends
+- floor re-seeds from states 3 and 1 for each ``F`` from 1 to 3, ``f``
+  reaching 3 with ``F = 3`` and held at 3 with ``F = 0``, and ``f`` counted
+  down
+- a commit that keeps the context and a soft reset, each clearing ``r``,
+  ``b`` and ``f``
+
+Seeds 1 to 41 reach each of these at least three times in both builds
+(``unit-loops`` with ``LOOPS_SEED`` from 1 to 41). With ``--old-rules`` only
+the re-seed runs, the losses with ``B`` of 0 or 1 and the actions that clear
+``r`` are required.
+
+``unit-model`` compares every judgement with
 ``F = 0`` and ``B`` of 0 or 1 with the table before the two rules, and the
 register-file bench checks the reset value, read-back and commit of
 ``REF_FLOOR`` and of the new ``LOCK_WINDOW`` fields.

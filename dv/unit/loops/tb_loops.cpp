@@ -9,6 +9,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "Vtb_loops.h"
@@ -155,6 +156,8 @@ struct Stim {
   Cx mid{};
   bool random_angles = true;
   std::array<unsigned, kPulses> angle{};
+  bool fixed_ref = false;
+  Cx ref{};
 };
 
 // independent model of one channel
@@ -172,8 +175,9 @@ struct JobExpect {
   unsigned step_before = 0, run_before = 0, run_after = 0;
   unsigned refine_after = 0;
   unsigned floor_before = 0, floor_after = 0, loss_before = 0, loss_after = 0;
-  bool below_floor = false, bad = false;
-  int64_t monitor_sum = 0, reference_sum = 0;
+  bool below_floor = false, bad = false, freq_good = false, false_window = false;
+  int64_t monitor_sum = 0, reference_sum = 0, timing_sum = 0, phase_sum = 0;
+  unsigned reseed_windows = 0, loss_windows = 0, floor_windows = 0;
   bool probe_running_after = false;
   bool probe_running_before = false;
   unsigned probe_select = 0;
@@ -259,6 +263,9 @@ struct ChannelModel {
     JobExpect x;
     x.context = context;
     x.index = n;
+    x.reseed_windows = cfg.reseed_windows;
+    x.loss_windows = cfg.loss_windows;
+    x.floor_windows = cfg.floor_windows;
     const uint32_t age = n < 63 ? n : 63;
     if (age == 0) {
       lock_state = 0;
@@ -356,6 +363,8 @@ struct ChannelModel {
         x.judged = true;
         x.monitor_sum = sums[3];
         x.reference_sum = sums[0];
+        x.timing_sum = sums[1];
+        x.phase_sum = sums[2];
         auto mag = [](int64_t v) { return v < 0 ? -v : v; };
         const bool freq_good = sums[0] >= int64_t(int32_t(cfg.freq_th));
         const bool timing_good = mag(sums[1]) < int64_t(cfg.timing_th);
@@ -366,6 +375,8 @@ struct ChannelModel {
         const bool bad = !freq_good || !timing_good || !phase_good;
         x.below_floor = below_floor;
         x.bad = bad;
+        x.freq_good = freq_good;
+        x.false_window = false_lock;
         const unsigned windows = cfg.reseed_windows == 0 ? 1 : cfg.reseed_windows;
         const unsigned loss_windows = cfg.loss_windows == 0 ? 1 : cfg.loss_windows;
         const bool at_limit = cfg.refine_windows != 0 && refine + 1 >= cfg.refine_windows;
@@ -508,6 +519,217 @@ struct PendingStrobe {
   Cx start_ref;
 };
 
+// runs of the lock monitor reached by the random scenarios
+
+struct RunCover {
+  // by the R, B or F of the window
+  std::array<int, 4> reseed{}, loss_good{}, loss_bad{}, past{}, floor3{}, floor1{};
+  std::array<std::array<int, 3>, 4> short_run{};
+  int lowered = 0, reach3 = 0, saturated = 0, floor_down = 0;
+
+  // r, b and f cleared by a commit that keeps the context, and by a soft reset
+  std::array<int, 3> commit{}, reset{};
+
+  void note(const JobExpect &x, bool after_loss) {
+    if (!x.judged) return;
+    const unsigned r_windows = std::max(1u, x.reseed_windows), b_windows = std::max(1u, x.loss_windows);
+    const unsigned f_windows = x.floor_windows;
+    if (x.lock_state_before == 2) {
+      if (x.false_lock && x.run_before + 1 == r_windows) reseed[x.reseed_windows]++;
+      if (!x.false_lock && x.lock_state_after == 2 && x.run_before > 0 && x.run_after + 1 == x.run_before) lowered++;
+      if (x.loss && !x.false_lock && x.loss_before + 1 == b_windows) (x.freq_good ? loss_good : loss_bad)[x.loss_windows]++;
+      if (!x.bad && x.lock_state_after == 2 && x.loss_before > 0 && x.loss_before < b_windows)
+        short_run[x.loss_windows][x.loss_before]++;
+    }
+    if (after_loss && x.bad) past[x.loss_windows]++;
+    const bool floor_reseed = x.false_lock && !x.false_window && x.below_floor && f_windows != 0 &&
+                              x.floor_before + 1 >= f_windows && x.lock_state_after == 3;
+    if (floor_reseed && x.lock_state_before == 3) floor3[f_windows]++;
+    if (floor_reseed && x.lock_state_before == 1) floor1[f_windows]++;
+    if (f_windows == 3 && x.floor_before == 2 && x.floor_after == 3) reach3++;
+    if (x.floor_before == 3 && x.below_floor && x.floor_after == 3) saturated++;
+    if (x.floor_before > 0 && !x.below_floor && x.floor_after + 1 == x.floor_before) floor_down++;
+  }
+
+  void add(const RunCover &o) {
+    for (int k = 0; k < 4; k++) {
+      reseed[k] += o.reseed[k];
+      loss_good[k] += o.loss_good[k];
+      loss_bad[k] += o.loss_bad[k];
+      past[k] += o.past[k];
+      floor3[k] += o.floor3[k];
+      floor1[k] += o.floor1[k];
+      for (int l = 0; l < 3; l++) short_run[k][l] += o.short_run[k][l];
+    }
+    for (int k = 0; k < 3; k++) {
+      commit[k] += o.commit[k];
+      reset[k] += o.reset[k];
+    }
+    lowered += o.lowered;
+    reach3 += o.reach3;
+    saturated += o.saturated;
+    floor_down += o.floor_down;
+  }
+
+  // every bin with its name, those that old_rules leaves out marked
+  std::vector<std::tuple<std::string, int, bool>> bins() const {
+    std::vector<std::tuple<std::string, int, bool>> out;
+    const char *runs[3] = {"r", "b", "f"};
+    for (unsigned k = 0; k < 4; k++) {
+      const std::string n = std::to_string(k);
+      out.emplace_back("re-seed after the run R " + n, reseed[k], true);
+      out.emplace_back("loss into state 1 B " + n, loss_good[k], k < 2);
+      out.emplace_back("loss into state 0 B " + n, loss_bad[k], k < 2);
+      out.emplace_back("bad window after the loss B " + n, past[k], k < 2);
+      for (unsigned l = 1; l < std::max(1u, k); l++)
+        out.emplace_back("run of " + std::to_string(l) + " ended by a good window B " + n, short_run[k][l], false);
+      if (k > 0) out.emplace_back("floor re-seed from state 3 F " + n, floor3[k], false);
+      if (k > 0) out.emplace_back("floor re-seed from state 1 F " + n, floor1[k], false);
+    }
+    out.emplace_back("r lowered by a clean window", lowered, true);
+    out.emplace_back("f reaches 3 with F 3", reach3, false);
+    out.emplace_back("f held at 3", saturated, false);
+    out.emplace_back("f counted down", floor_down, false);
+    for (int k = 0; k < 3; k++) {
+      out.emplace_back(std::string("commit with ") + runs[k] + " > 0", commit[k], k == 0);
+      out.emplace_back(std::string("soft reset with ") + runs[k] + " > 0", reset[k], k == 0);
+    }
+    return out;
+  }
+};
+
+// mid-run actions of steered channels alternate between a commit and a soft reset for each run
+std::array<unsigned, 3> action_turn{};
+
+int64_t draw_value(std::mt19937_64 &rng, int64_t base, int64_t noise) {
+  const int64_t v = base + (noise ? int64_t(rng() % uint64_t(2 * noise + 1)) - noise : 0);
+  return clampv(v, -131072, 131071);
+}
+
+Cx draw_cx(std::mt19937_64 &rng, const Cx &base, int64_t noise) {
+  return Cx{draw_value(rng, base.i, noise), draw_value(rng, base.q, noise)};
+}
+
+MfOut draw_mf(std::mt19937_64 &rng, const Stim &s) {
+  MfOut m{};
+  for (int p = 0; p < kPulses; p++) {
+    m.ontime[p] = draw_cx(rng, s.ontime[p], s.noise);
+    m.early[p] = draw_cx(rng, s.early[p], s.noise);
+    m.late[p] = draw_cx(rng, s.late[p], s.noise);
+  }
+  m.mid = draw_cx(rng, s.mid, s.noise);
+  return m;
+}
+
+// a vector of length d at angle a, which the projection at a returns as d
+Cx along(int64_t d, unsigned a) {
+  a &= 15;
+  if (a >= 8) {
+    const Cx v = along(d, a - 8);
+    return Cx{-v.i, -v.q};
+  }
+  return Cx{rnd(d * kCos[a], 14), rnd(d * kSin[a], 14)};
+}
+
+enum Level { kStrong, kMedium, kWeak };
+
+// Window stimulus of a steered channel. The reference coherence of the monitor pulse sets the level:
+// strong is frequency good above the floor, medium frequency good below it and weak neither. An early
+// to late step on the monitor pulse puts the monitor sum in the false-lock band, one on the TED pulse
+// makes the window timing bad, and the PED pulse turned by 90 degrees makes it phase bad.
+struct Template {
+  int level = kStrong;
+  bool false_lock = false, timing_bad = false, phase_bad = false;
+};
+
+struct Steer {
+  int goal = 0;  // 0 re-seed run, 1 loss run, 2 floor run
+  unsigned m = 0, t = 1, p = 2;
+  int64_t amplitude[3] = {}, phase_amplitude = 0, false_step = 0, timing_step = 0;
+  Stim base;
+  bool chosen = false, action_done = false;
+  int plan = -1;  // length of the bad-window run under way in tracking
+
+  Stim shaped(const Template &k) const {
+    Stim x = base;
+    x.ontime[m] = along(amplitude[k.level], x.angle[m]);
+    const Cx half = k.false_lock ? along(false_step, x.angle[m]) : Cx{};
+    x.late[m] = half;
+    x.early[m] = Cx{-half.i, -half.q};
+    const Cx slip = k.timing_bad ? along(timing_step, x.angle[t]) : Cx{};
+    x.late[t] = slip;
+    x.early[t] = Cx{-slip.i, -slip.q};
+    x.ontime[p] = along(phase_amplitude, x.angle[p] + (k.phase_bad ? 4 : 0));
+    return x;
+  }
+};
+
+// Thresholds, floor and band of a steered channel between the sums of its templates. The model runs
+// the channel through every change of level and random flags with the checks waived, and every edge
+// is placed halfway across the gap, so that the first job of a window and the settling of the
+// reference after a change of level stay on their side.
+bool calibrate(const Steer &s, Cfg &cfg, unsigned weight, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  Cfg open = cfg;
+  open.false_high = 0x7fffffffu;
+  open.false_low = 0x80000000u;
+  open.refine_windows = 0;
+  open.floor_windows = 0;
+  ChannelModel model;
+  model.commit(open, true);
+  std::deque<ProbeExpect> probes;
+  const int64_t big = int64_t(1) << 40;
+  int64_t level_min[3] = {big, big, big}, level_max[3] = {-big, -big, -big};
+  int64_t timing_good = 0, timing_bad = big, phase_bad = -big, phase_good = big, outside = 0, inside = big;
+  const int sign = s.false_step < 0 ? -1 : 1;
+
+  // every ordered pair of levels
+  const int order[10] = {kStrong, kStrong, kMedium, kStrong, kWeak, kMedium, kMedium, kWeak, kWeak, kStrong};
+  MfOut last{};
+  uint32_t n = 0;
+  for (int w = 0; w < 30; w++) {
+    const Template k{order[w % 10], bool(rng() & 1), bool(rng() & 1), bool(rng() & 1)};
+    const Stim stim = s.shaped(k);
+    for (;;) {
+      const MfOut fresh = n >= 5 ? draw_mf(rng, stim) : MfOut{};
+      const MfOut prev = n >= 6 ? last : MfOut{};
+      last = fresh;
+      const JobExpect x = model.job(0, n++, fresh, prev, stim.angle, stim.ref, weight, probes);
+      if (!x.judged) continue;
+      level_min[k.level] = std::min(level_min[k.level], x.reference_sum);
+      level_max[k.level] = std::max(level_max[k.level], x.reference_sum);
+      const int64_t timing = x.timing_sum < 0 ? -x.timing_sum : x.timing_sum;
+      if (k.timing_bad) timing_bad = std::min(timing_bad, timing);
+      else timing_good = std::max(timing_good, timing);
+      if (k.phase_bad) phase_bad = std::max(phase_bad, x.phase_sum);
+      else phase_good = std::min(phase_good, x.phase_sum);
+      if (k.false_lock) inside = std::min(inside, sign * x.monitor_sum);
+      else outside = std::max(outside, x.monitor_sum < 0 ? -x.monitor_sum : x.monitor_sum);
+      break;
+    }
+  }
+
+  const int64_t margin = 1000;
+  if (level_max[kWeak] + margin > level_min[kMedium] || level_max[kMedium] + margin > level_min[kStrong] ||
+      timing_good + margin > timing_bad || outside + margin > inside ||
+      (kCoherent && phase_bad + margin > phase_good))
+    return false;
+  auto across = [](int64_t low, int64_t high) { return low + (high - low + 1) / 2; };
+  cfg.freq_th = uint32_t(int32_t(across(level_max[kWeak], level_min[kMedium])));
+  cfg.ref_floor = uint32_t(int32_t(across(level_max[kMedium], level_min[kStrong]) - 1));
+  cfg.timing_th = uint32_t(across(timing_good, timing_bad));
+  if (kCoherent) cfg.phase_th = uint32_t(int32_t(across(phase_bad, phase_good)));
+  const int64_t edge = across(outside, inside);
+  switch (rng() % 3) {
+    case 0: cfg.band(uint32_t(edge)); break;
+    default:
+      cfg.false_high = sign > 0 ? uint32_t(edge) : 0x7fffffffu;
+      cfg.false_low = sign > 0 ? 0x80000000u : uint32_t(int32_t(-edge));
+      break;
+  }
+  return true;
+}
+
 class Bench {
  public:
   Bench(uint64_t seed, const std::string &name) : rng_(seed), name_(name) {
@@ -553,6 +775,10 @@ class Bench {
     uint64_t pulse_cycle = UINT64_MAX;
     uint64_t start_cycle = UINT64_MAX;
     uint64_t resume_cycle = 0;
+    std::unique_ptr<Steer> steer;
+    RunCover cover;
+    bool after_loss = false;
+    uint32_t judged_context = 0;
   };
   std::array<Chan, kChannels> ch_;
   std::deque<std::pair<unsigned, JobExpect>> det_expect_channel_;
@@ -582,13 +808,6 @@ class Bench {
     checks_++;
     if (!ok) fail(what, channel, index, detail);
   }
-
-  int64_t draw(int64_t base, int64_t noise) {
-    const int64_t v = base + (noise ? int64_t(rng_() % uint64_t(2 * noise + 1)) - noise : 0);
-    return clampv(v, -131072, 131071);
-  }
-
-  Cx draw_cx(const Cx &base, int64_t noise) { return Cx{draw(base.i, noise), draw(base.q, noise)}; }
 
   // start-state references are 16 bits, with the extremes drawn often
   int64_t draw_ref() {
@@ -734,7 +953,10 @@ class Bench {
     Chan &h = ch_[c];
     Action a = h.actions.front();
     h.actions.pop_front();
+    if (h.steer) h.steer->chosen = false;
+    const unsigned runs[3] = {h.model.run, h.model.loss, h.model.floor};
     if (a.soft_reset) {
+      for (int k = 0; k < 3; k++) h.cover.reset[k] += runs[k] > 0;
       h.model.soft_reset();
       h.next_index = 0;
       h.last_fresh = MfOut{};
@@ -745,6 +967,8 @@ class Bench {
     }
     const bool new_context = a.cfg.enable && (a.cfg.key() != h.model.cfg.key() || !h.active);
     if (new_context) h.start_cycle = cycle_ + 1;
+    if (a.cfg.enable && !new_context && h.active)
+      for (int k = 0; k < 3; k++) h.cover.commit[k] += runs[k] > 0;
     write_cfg(c, a.cfg);
     const bool pulse_late = rng_() & 1;
     h.model.commit(a.cfg, new_context);
@@ -771,6 +995,7 @@ class Bench {
       const unsigned c = (rr_ + 1 + k) % kChannels;
       Chan &h = ch_[c];
       if (!h.active || h.commit_pending || cycle_ < h.resume_cycle) continue;
+      if (h.steer && h.issued < h.target_jobs) steer(c);
       while (!h.actions.empty() && h.actions.front().stimulus_only && h.issued >= h.actions.front().at_jobs) {
         h.stim = h.actions.front().stim;
         h.actions.pop_front();
@@ -807,22 +1032,19 @@ class Bench {
     read_check_.expect = n < 3 ? h.model.initial() : h.model.outputs.at(n - 3);
 
     // filter outputs and depth-one angles
-    MfOut fresh{};
-    if (n >= 5) {
-      for (int p = 0; p < kPulses; p++) {
-        fresh.ontime[p] = draw_cx(h.stim.ontime[p], h.stim.noise);
-        fresh.early[p] = draw_cx(h.stim.early[p], h.stim.noise);
-        fresh.late[p] = draw_cx(h.stim.late[p], h.stim.noise);
-      }
-      fresh.mid = draw_cx(h.stim.mid, h.stim.noise);
-    }
+    const MfOut fresh = n >= 5 ? draw_mf(rng_, h.stim) : MfOut{};
     const MfOut prev = n >= 6 ? h.last_fresh : MfOut{};
     h.last_fresh = fresh;
     std::array<unsigned, kPulses> angle;
     for (int p = 0; p < kPulses; p++) angle[p] = h.stim.random_angles ? unsigned(rng_() & 15) : h.stim.angle[p];
 
-    const Cx start_ref{draw_ref(), draw_ref()};
+    const Cx start_ref = h.stim.fixed_ref ? h.stim.ref : Cx{draw_ref(), draw_ref()};
     JobExpect x = h.model.job(c, n, fresh, prev, angle, start_ref, weight_[h.model.cfg.profile], probe_expect_);
+    if (x.judged) {
+      h.cover.note(x, h.after_loss && h.judged_context == x.context);
+      h.after_loss = x.loss && !x.false_lock;
+      h.judged_context = x.context;
+    }
     h.expect.push_back(x);
     h.model_jobs[{x.context, n}] = x;
     det_expect_channel_.push_back({c, x});
@@ -1008,6 +1230,143 @@ class Bench {
   void schedule_soft_reset(unsigned c, uint64_t at_jobs) {
     ch_[c].actions.push_back(Action{at_jobs, ch_[c].actions.empty() ? ch_[c].model.cfg : ch_[c].actions.back().cfg,
                                     ch_[c].stim, true});
+  }
+
+  // Template of the window that the next job opens on a steered channel, or a commit or soft reset
+  // while a run is under way. The lock state and runs are read from the model, which has taken
+  // every job issued so far.
+  void steer(unsigned c) {
+    Chan &h = ch_[c];
+    Steer &s = *h.steer;
+    const ChannelModel &m = h.model;
+    if (m.count != 0) {
+      s.chosen = false;
+      return;
+    }
+    if (s.chosen) return;
+    s.chosen = true;
+
+    const Cfg &cfg = m.cfg;
+    const RunCover &own = h.cover;
+    const int state = m.lock_state;
+    const unsigned r_windows = std::max(1u, cfg.reseed_windows), b_windows = std::max(1u, cfg.loss_windows);
+    const unsigned f_windows = cfg.floor_windows;
+    if (state != 2) s.plan = -1;
+
+    // templates
+    const Template strong{kStrong}, medium{kMedium}, weak{kWeak};
+    const Template medium_slip{kMedium, false, true, false};
+    const Template strong_slip{kStrong, false, true, false};
+    auto bad_good_frequency = [&]() {
+      const bool phase = kCoherent && (rng_() & 1);
+      return Template{kStrong, false, !phase, phase};
+    };
+    auto any_bad = [&]() {
+      switch (rng_() % 3) {
+        case 0: return weak;
+        default: return bad_good_frequency();
+      }
+    };
+    auto false_window = [&]() { return Template{rng_() & 1 ? kStrong : kMedium, true, false, false}; };
+    auto random_window = [&]() {
+      return Template{int(rng_() % 3), rng_() % 4 == 0, rng_() % 4 == 0, rng_() % 4 == 0};
+    };
+
+    // run under way: 0 r, 1 b, 2 f
+    auto act = [&](int run) {
+      const bool soft = action_turn[run]++ & 1;
+      Cfg next = cfg;
+      if (!soft) {
+        next.timing[1].mant = rng_() & 0xffff;
+        next.jump = rng_() % (8 * next.sps + 1);
+      }
+      h.actions.push_front(Action{h.issued, next, h.stim, soft});
+      s.action_done = true;
+    };
+
+    Template k = state == 0 ? Template{int(rng_() % 3)} : strong;
+    bool wander = false;
+    if (s.goal == 0) {
+      const unsigned R = cfg.reseed_windows;
+      const bool met = own.reseed[R] > 0 && (r_windows < 2 || own.lowered > 0);
+      wander = met && (r_windows < 2 || s.action_done);
+      if (state == 2 && !met) {
+        k = r_windows >= 2 && own.lowered == 0 && m.run == 1 ? strong : false_window();
+      } else if (state == 2 && !wander) {
+        if (m.run > 0) return act(0);
+        k = false_window();
+      }
+    } else if (s.goal == 1) {
+      const unsigned B = cfg.loss_windows;
+      bool met = own.loss_good[B] > 0 && own.loss_bad[B] > 0 && own.past[B] > 0;
+      int shortest = -1;
+      for (unsigned l = b_windows - 1; l >= 1; l--)
+        if (own.short_run[B][l] == 0) shortest = int(l);
+      met = met && shortest < 0;
+      wander = met && (b_windows < 2 || s.action_done);
+      if (h.after_loss && own.past[B] == 0) {
+        k = state == 0 ? weak : strong_slip;
+      } else if (state == 2 && !met) {
+        if (s.plan < 0 && m.loss == 0) s.plan = shortest > 0 ? shortest : int(b_windows);
+        if (s.plan < 0 || m.loss >= unsigned(s.plan)) {
+          k = strong;
+          s.plan = -1;
+        } else if (m.loss + 1 == b_windows) {
+          const bool frequency_good = own.loss_good[B] == 0 || (own.loss_bad[B] > 0 && (rng_() & 1));
+          k = frequency_good ? bad_good_frequency() : weak;
+        } else {
+          k = any_bad();
+        }
+      } else if (state == 2 && !wander) {
+        if (m.loss > 0) return act(1);
+        k = any_bad();
+      }
+    } else {
+      const unsigned F = f_windows;
+      const unsigned f = m.floor;
+      bool met = own.floor_down > 0;
+      if (F == 0) met = met && own.saturated > 0;
+      if (F != 0) met = met && own.floor3[F] > 0 && own.floor1[F] > 0;
+      if (F == 3) met = met && own.reach3 > 0;
+      wander = met && s.action_done;
+      if (state == 2 && !wander) {
+        k = weak;
+      } else if (state == 3 && !met) {
+        if (F == 0) {
+          k = own.saturated == 0 || f == 0 ? weak : strong;
+        } else if (own.floor3[F] == 0) {
+          k = weak;
+        } else if (F == 3 && own.reach3 == 0) {
+          k = f < 2 ? weak : medium;
+        } else if (own.floor1[F] == 0) {
+          k = medium;
+        } else {
+          k = f > 0 ? strong : (F == 1 ? medium : weak);
+        }
+      } else if (state == 1 && !met) {
+        if (F == 0) {
+          k = own.saturated == 0 || f == 0 ? medium_slip : strong_slip;
+        } else if (own.floor1[F] == 0 || own.floor3[F] == 0 || (F == 3 && own.reach3 == 0)) {
+          k = f + 1 >= F ? medium : medium_slip;
+        } else {
+          k = f > 0 ? strong_slip : medium_slip;
+        }
+      } else if ((state == 3 || state == 1) && !wander) {
+        if (f > 0) return act(2);
+        k = state == 1 ? medium_slip : (F == 1 ? medium : weak);
+      }
+    }
+    if (wander) {
+      if (rng_() % 16 == 0) {
+        const bool soft = rng_() % 3 == 0;
+        Cfg next = cfg;
+        next.timing[0].mant = rng_() & 0xffff;
+        h.actions.push_front(Action{h.issued, next, h.stim, soft});
+        return;
+      }
+      k = random_window();
+    }
+    h.stim = s.shaped(k);
   }
 };
 
@@ -2364,9 +2723,80 @@ struct Coverage {
   int floor_reseeds = 0, bad_held = 0;
 } coverage;
 
+RunCover runs;
+
+// goals of the steered channels, taken in turn: R, B and F from 0 to 3
+constexpr unsigned kGoals = 12;
+unsigned next_goal = 0;
+
+// A steered channel keeps the random gains, rates and masks of the FDD of its configuration, with one
+// pulse each for the monitor, the TED and the PED so that the four sums move apart, and a fixed
+// start-state reference so that the noncoherent TED keeps its sign.
+void steer_channel(Bench &b, unsigned c, unsigned goal, uint64_t jobs) {
+  auto &rng = b.rng_;
+  auto s = std::make_unique<Steer>();
+  s->goal = int(goal / 4);
+  std::array<unsigned, kPulses> pulses{0, 1, 2, 3};
+  std::shuffle(pulses.begin(), pulses.end(), rng);
+  s->m = pulses[0];
+  s->t = pulses[1];
+  s->p = pulses[2];
+  const unsigned spare = pulses[3];
+
+  Cfg cfg = random_cfg(rng);
+  cfg.monitor_pulse = s->m;
+  cfg.ted_mask = (1u << s->t) | (rng() & 1 ? 1u << spare : 0);
+  cfg.ped_mask = (1u << s->p) | (rng() & 1 ? 1u << spare : 0);
+  cfg.window = 16 + rng() % 8;
+  cfg.steps = rng() % 2;
+  cfg.step_length = rng() % 9;
+  cfg.length_shift = rng() % 2;
+  cfg.refine_windows = rng() & 1 ? 0 : 15;
+  cfg.reseed_windows = rng() & 3;
+  cfg.loss_windows = rng() & 3;
+  cfg.floor_windows = rng() & 3;
+  const unsigned value = goal % 4;
+  if (s->goal == 0) cfg.reseed_windows = value;
+  if (s->goal == 1) cfg.loss_windows = value;
+  if (s->goal == 2) {
+    cfg.floor_windows = value;
+    cfg.refine_windows = 0;
+  }
+  if (old_rules) {
+    cfg.floor_windows = 0;
+    cfg.loss_windows &= 1;
+  }
+  cfg.probe_enable = false;
+
+  Stim base = random_stim(rng);
+  const int64_t noise[4] = {0, 30, 100, 300};
+  base.noise = noise[rng() % 4];
+  base.random_angles = false;
+  base.ontime[spare] = base.early[spare] = base.late[spare] = Cx{};
+  base.fixed_ref = true;
+  const int64_t ref = 16384 + int64_t(rng() % 16384);
+  base.ref = Cx{rng() & 1 ? ref : -ref, int64_t(rng() % 65536) - 32768};
+  s->base = base;
+
+  bool apart = false;
+  for (int attempt = 0; attempt < 8 && !apart; attempt++) {
+    s->amplitude[kStrong] = 31000 + int64_t(rng() % 1500);
+    s->amplitude[kMedium] = 15000 + int64_t(rng() % 2000);
+    s->amplitude[kWeak] = 1500 + int64_t(rng() % 1000);
+    s->phase_amplitude = 10000 + int64_t(rng() % 20000);
+    s->false_step = (30000 + int64_t(rng() % 30000)) * (rng() & 1 ? 1 : -1);
+    s->timing_step = (10000 + int64_t(rng() % 20000)) * (rng() & 1 ? 1 : -1);
+    apart = calibrate(*s, cfg, b.weight_[cfg.profile], rng());
+  }
+  b.check(apart, "template sums apart", c, 0);
+  b.start(c, cfg, s->shaped(Template{}), jobs);
+  b.ch_[c].steer = std::move(s);
+}
+
 // channels at full load with random configurations and commits; eight
-// channels run every channel at the minimum spacing
-void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency) {
+// channels run every channel at the minimum spacing. The first steered channels take their window
+// stimulus and mid-run commits from the model's lock state toward the runs of their goal.
+void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency, unsigned steered = 0) {
   Bench b(seed, (long_latency ? "random_long_latency_" : "random_") + std::to_string(channels));
   if (long_latency) {
     b.mf_latency_ = 96;
@@ -2374,6 +2804,10 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
   }
   b.reset();
   for (unsigned c = 0; c < channels; c++) {
+    if (c < steered) {
+      steer_channel(b, c, next_goal++ % kGoals, 400);
+      continue;
+    }
     Cfg cfg = random_cfg(b.rng_);
     Stim s = random_stim(b.rng_);
     b.start(c, cfg, s, 400);
@@ -2405,6 +2839,7 @@ void test_random(Result &r, uint64_t seed, unsigned channels, bool long_latency)
   int locks = 0, losses = 0, reseeds = 0, probe_jobs = 0, step_jobs = 0, held = 0, falls = 0;
   int floor_reseeds = 0, bad_held = 0;
   for (unsigned c = 0; c < channels; c++) {
+    runs.add(b.ch_[c].cover);
     for (const auto &[key, x] : b.ch_[c].model_jobs) {
       locks += x.lock;
       losses += x.loss;
@@ -2466,8 +2901,8 @@ int main(int argc, char **argv) {
     test_floor_run(r, seed + 18);
     test_loss_run(r, seed + 19);
   }
-  for (uint64_t k = 0; k < 6; k++) test_random(r, seed + 100 + k, kChannels, false);
-  for (uint64_t k = 0; k < 4; k++) test_random(r, seed + 200 + k, 8, false);
+  for (uint64_t k = 0; k < 6; k++) test_random(r, seed + 100 + k, kChannels, false, 10);
+  for (uint64_t k = 0; k < 4; k++) test_random(r, seed + 200 + k, 8, false, 4);
   test_random(r, seed + 300, 4, true);
   test_random(r, seed + 301, 8, true);
   std::printf("random totals: locks %d losses %d re-seeds %d probe jobs %d step jobs %d held windows %d refinement "
@@ -2478,6 +2913,20 @@ int main(int argc, char **argv) {
                                      coverage.probe_jobs > 0 && coverage.step_jobs > 0 && coverage.refine_falls > 0 &&
                                      (old_rules || coverage.floor_reseeds > 0),
         1);
+
+  // every run bin on every seed, old_rules leaving out the floor and the loss runs beyond one window
+  int missed = 0;
+  std::string counts;
+  for (const auto &[name, count, old] : runs.bins()) {
+    if (old_rules && !old) continue;
+    counts += (counts.empty() ? "" : ", ") + name + " " + std::to_string(count);
+    if (count == 0) {
+      std::printf("  run bin missed: %s\n", name.c_str());
+      missed++;
+    }
+  }
+  std::printf("random runs: %s\n", counts.c_str());
+  r.add("random run coverage (" + std::to_string(missed) + " bins missed)", missed == 0, 1);
   if (model_only) std::printf("model only, the RTL was not checked\n");
   std::printf("%d passed, %d failed\n", r.passed, r.failed);
   return r.failed == 0 ? 0 : 1;
