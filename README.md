@@ -235,7 +235,7 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
 | A loss in 2RC can be reported later than `(B + 1) W + 9` jobs, and noncoherent 2RC and GMSK keep a loss run of one window (`make signal-lock-rules`) | After a frequency step of 0.1 cycles per symbol some windows stay frequency and timing good. Coherent 2RC with `B = 2` reported the step in 40 of 40 runs, 31 within `3 W + 9` jobs and all within 1,352. Noncoherent 2RC with `B = 2` missed 2 of 39 steps whose windows alternated between bad and good, so it keeps `B = 1`, with 14 false losses in 597 windows at 10 dB and 6 in 631 at 12 dB. A loss back to state 0 still restarts the frequency gain schedule |
 | The 3RC floor is crossed by noise at about Es/N0 0 dB and by carriers slipping by 3e-2 cycles per symbol or more (`make signal-lock-rules`) | The floor is an absolute level of `c_ref`, which scales with the input and noise power. At a noise power of 0 dB it re-seeded 32 and 13 of 180 windows of noise-only channels in the two builds, which count false locks and raise the false-lock event but never reach tracking, and in 1,440 acquisition runs per build it re-seeded 7 and 21 times, costing a timing pull-in. A false point whose `c_ref` alternates between frequency good and below the floor still passes through state 0 unless `floor_windows` is 1, as the 3RC loop files set it |
-| The random scenarios of the loops bench rarely hold a false-lock run in tracking (`make unit-loops`) | Only the directed `reseed_run` scenario drives a run of false-lock windows below `R` in tracking, and the random scenarios give one to four losses per seed in the coherent build |
+| Three event-count checks of the directed loss scenarios of the loops bench fail on some seeds other than the committed one (`make unit-loops LOOPS_SEED=n`) | In the noncoherent build `loss` does not reach its timing loss on seeds 23 and 26, and `loss_run` does not count a run down on channel 2 on seed 28. These check that a scenario reached its event, and the RTL equals the bit-true model on every seed. The per-landing run uses seed 1. The random scenarios steer ten of sixteen channels through every false-lock, loss and floor run, and seeds 1 to 41 reach every one of them in both builds |
 | The noncoherent build meets the false-lock target with no margin (`make target-false-lock-rtl`: 19 of 20, 19 required) | Run 9117 waits at a timing false lock whose monitor sum lies inside the band and is re-seeded twice by the floor, but locks only at symbol 32,808, after the 30,000 of the rule. In the double-precision model the floor raised the noncoherent tuning runs from 151 to 157 of 160 |
 | `reset_neighbours` checks `DROP_COUNT` exactly only where no input beat falls between the last `STATUS` read that shows the reset pending and the first that shows it done (`make test-top`: 2 of 5 resets in the coherent build, 3 of 5 in the noncoherent build) | The bench records the cycle of every beat and APB access and bounds the drops of each reset from that record, because polling `STATUS` tells the end of the reset only to within a read. A fault that drops and counts one sample more, within that gap, moves the count and the context start in the model together, as before |
 | The run time of the per-landing run varies from run to run and has reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 12 minutes 15 seconds of wall time and 86 minutes of CPU time on an idle machine with the profile-guided harnesses (one measurement of the flow before them gave 26.2 minutes and 193 CPU minutes), and an earlier one 30 minutes 15 seconds and 118 minutes on nearly the same flow. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) an earlier flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
