@@ -85,7 +85,7 @@ been measured, and checks that fail, are listed under known issues.
 
 | figure | result | target |
 |---|---|---|
-| unit tests | ingress 6, egress 4, scheduler 6, register file 12, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 33 in each build, model operators 1,242, coefficients and double-precision model 33, including `hold_3rc_nc`, `hold_2rc_nc` and `hold_2rc` | `make test` |
+| unit tests | ingress 6, egress 4, scheduler 6, register file 12, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 34 in each build, with every false-lock, loss and floor run reached by the random scenarios, model operators 1,242, coefficients and double-precision model 33, including `hold_3rc_nc`, `hold_2rc_nc` and `hold_2rc` | `make test` |
 | acquisition, 40 seeded GMSK runs at Es/N0 10 dB from a quarter of the symbol rate, B_nu T_s = 5e-3 (38 required) | RTL: 40 of 40 in the coherent build and 40 of 40 in the noncoherent build, every channel bit-exact against the bit-true model. Double-precision model: 39 of 40 and 40 of 40 | `make target-acquisition`, `make unit-signal` |
 | acquisition and lock at the top level, both builds | `acquire_12db`, `acquire_8db`, four noise-only GMSK channels of 50,000 jobs each (200,000 in all) that never reach tracking and re-seed at most once per W + 9 jobs, twelve noise-only 3RC channels for 200,000 symbols each in four segments that never reach tracking, a frequency step and a coherent phase step reported as loss within 2 W + 9 jobs and re-acquired, acquisition from 0.5 times the symbol rate and no lock from 1.0, all passing with neighbours bit-exact | `make test-top` |
 | quaternary acquisition, 20 runs from 1e-3 cycles per symbol at 20 dB (double-precision model) | coherent 3RC 19 of 20 (19 required), noncoherent 3RC 18 of 20 (17 required), noncoherent 2RC 20 of 20 (19 required); noise-only 3RC never reaches tracking in either build | `make unit-signal` |
