@@ -106,6 +106,16 @@ isolation at full load           twelve channels at 10 Msym/s, one changed to   
                                  quaternary 3RC, flooded or fed noise, the
                                  others identical to their solo runs and within
                                  the lag allowance, both builds
+admitted limits at full load     sixteen GMSK, 2RC and 3RC channels at 8 Msym/s  ``test-top``
+                                 and four samples per symbol (128 Msym/s and
+                                 512 MS/s), then four at 10 Msym/s and four at
+                                 3 Msym/s and eight samples per symbol (again
+                                 512 MS/s), every commit admitted, one step
+                                 above either limit refused, ``LOAD_SYMBOL``
+                                 and ``LOAD_INPUT`` as admitted, 512 MS/s
+                                 accepted, no sample dropped, every channel
+                                 bit-exact, in tracking and within the lag
+                                 allowance, both builds (``load_limit``)
 mode change mid-stream           GMSK, 3RC, 2RC and GMSK on one channel beside   ``test-top``
                                  eleven at 10 Msym/s, bit-exact, BER after lock
                                  below 2e-3 at Es/N0 20 dB and 1e-3 cycles per
