@@ -94,6 +94,7 @@ been measured, and checks that fail, are listed under known issues.
 | false lock, quaternary 3RC, B_tau T_s = 5e-3, Es/N0 12 dB (19 of 20 required in each build) | bit-true model and RTL, every run bit-exact: 20 of 20 in the coherent build and 19 of 20 in the noncoherent build (9117 late, locked by symbol 32,808 after two floor re-seeds). Without the floor the noncoherent build gave 18 of 20 (9105 not locked, 9117 late) | `make target-false-lock`, `make target-false-lock-rtl` |
 | loss of lock after a run of bad windows, quaternary BER runs (test seed 1) | coherent 2RC at 10 dB with a run of two windows: one lock and no loss on each of six channels, all tracking at the end (with one window: 2 to 6 locks and 2 to 5 losses per channel, and channel 5 outside tracking at the end); at 12 dB one lock and no loss each (before, 1 to 3 locks). 3RC and noncoherent 2RC, which keep a run of one window, unchanged. Double-precision model on tuning seeds: coherent 2RC false losses in tracking from 106 in 3,491 windows to 4 in 4,860 at 10 dB | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`), `make signal-lock-rules` |
 | quaternary BER against the double-precision model on the same input, 10 and 12 dB, every channel counted | coherent 2RC 1.038e-2 and 1.479e-3 (1.043e-2 and 1.459e-3 with a loss run of one window); coherent 3RC 5.05e-3 and 9.41e-4 (5.06e-3 and 9.26e-4); noncoherent 2RC 1.375e-2 and 2.10e-3 (1.390e-2 and 2.15e-3); noncoherent 3RC 6.28e-3 and 1.04e-3 (6.36e-3 and 9.96e-4); every channel bit-exact | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`) |
+| full input load, sixteen channels at exactly 512 MS/s and 128 Msym/s (GMSK, 2RC and 3RC at 8 Msym/s), then a mix at 4 and 8 samples per symbol up to 10 Msym/s at 512 MS/s | both builds: every commit at the limits admitted and one step past them refused, 512.0 MS/s accepted, no sample dropped, every channel in tracking at the end of each phase and bit-exact against the bit-true model; worst lag 3 jobs and 34 decisions (allowances as for isolation); at most 21 samples in a 256-sample partition | `make test-top` (`load_limit`) |
 | mode change, one channel through GMSK, 3RC, 2RC and GMSK beside eleven at 10 Msym/s | both builds: every mode reaches tracking with no decision error after lock, the eleven neighbours identical to their solo runs | `make test-top` (`mode_change`) |
 | isolation, twelve channels at 10 Msym/s with one reconfigured, one flooded or one fed noise | eleven neighbours identical beat for beat to their solo runs on the RTL in both builds; worst lag 3 jobs (allowance 5) and 35 decisions (allowance 71). The allowances are the fixed lag of the staging word, the scheduler bound, the jobs in flight and the output word, plus the requirement's one symbol per 10,000 (verification chapter, Isolation) | `make test-top` (`isolate_*`) |
 | 50 ksym/s channel beside eleven at 10 Msym/s | bit-exact in both builds; longest wait with credit 45 cycles (bound 116 coherent, 120 noncoherent), longest credit-limited wait 11,316 cycles (bound 11,356) | `make test-top` (`slow_channel`) |
