@@ -185,6 +185,14 @@ same cycle returns the old data.
 Lock monitor
 ------------
 
+``pg_lock_monitor`` holds the monitor state of every channel in flops,
+reads it when a job enters, classifies the job and writes the new state back
+in stage 6. Two submodules run in its six-stage pipeline on its stage valids.
+``pg_lock_window`` accumulates the window and probe sums and compares the
+window sums with the thresholds, and ``pg_lock_rules`` carries the lock
+state, the schedule step and the runs and judges each complete window in
+stage 5.
+
 The lock monitor keeps three runs of each channel in flops beside the lock
 state and the false-lock run: the refinement run ``q`` (4 bits), the floor
 run ``f`` and the loss run ``b`` (2 bits each), 128 flops in all. A job

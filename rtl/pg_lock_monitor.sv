@@ -25,23 +25,17 @@ module pg_lock_monitor
     output logic          [       CHANNELS-1:0]      monitor_regs_probe_running,
     output probe_result_t                            monitor_regs_probe
 );
-
   localparam int unsigned SUMS = 4;
   localparam int unsigned SUM_REFERENCE = 0;
   localparam int unsigned SUM_TIMING = 1;
   localparam int unsigned SUM_PHASE = 2;
   localparam int unsigned SUM_MONITOR = 3;
-  localparam int unsigned HALF_W = LOCK_SUM_W / 2;
-  localparam int unsigned PROBE_HALF_W = PROBE_SUM_W / 2;
   localparam int unsigned HOLDOFF_W = 4;
   localparam int unsigned WINDOW_W = 16;
   localparam int unsigned THRESHOLD_W = ERR_W + 8;
-  localparam int unsigned STEP_EXPONENT_W = 5;
   localparam int unsigned STEP_COUNT_W =
       SCHEDULE_LENGTH_W + (2 ** SCHEDULE_STEP_W - 1) * (2 ** SCHEDULE_SHIFT_W - 1);
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_JOBS = HOLDOFF_W'(MONITOR_HOLDOFF_JOBS);
-  localparam logic signed [LOCK_SUM_W-1:0] SUM_MAX = {1'b0, {(LOCK_SUM_W - 1) {1'b1}}};
-  localparam logic signed [LOCK_SUM_W-1:0] SUM_MIN = {1'b1, {(LOCK_SUM_W - 1) {1'b0}}};
   localparam int unsigned CHANNEL_INDEX_W = $clog2(CHANNELS);
 
   typedef logic signed [LOCK_SUM_W-1:0] window_sum_t;
@@ -192,11 +186,9 @@ module pg_lock_monitor
   logic probe_add_s1;
   logic signed [ERR_W-1:0] probe_error_s1;
   window_sum_t [SUMS-1:0] addend_s1;
-  logic step_counted_s1;
 
   always_comb begin
     accumulate_s1   = !probe_running_s1 && (holdoff_s1 == '0) && errors_valid_s1;
-    step_counted_s1 = accumulate_s1 && (lock_state_s1 == LOCK_FREQ_ACQ);
     holdoff_next_s1 = holdoff_s1;
     if (!probe_running_s1 && (holdoff_s1 != '0)) begin
       holdoff_next_s1 = holdoff_s1 - 1'b1;
@@ -216,590 +208,89 @@ module pg_lock_monitor
     endcase
   end
 
-  // low halves of the window sums and the probe sum
+  // channel of the job and configuration of its channel
   channel_index_t channel_s2;
-  lock_state_e lock_state_s2;
-  logic accumulate_s2;
-  logic [HOLDOFF_W-1:0] holdoff_s2;
-  logic [WINDOW_W-1:0] window_count_s2;
-  logic [SUMS-1:0][HALF_W:0] sum_low_s2;
-  logic [SUMS-1:0][HALF_W-1:0] sum_high_s2;
-  logic [SUMS-1:0][HALF_W-1:0] addend_high_s2;
-  logic probe_running_s2;
-  logic [PROBE_COUNT_W-1:0] probe_count_s2;
-  logic [PROBE_COUNT_W-1:0] probe_length_s2;
-  logic [PROBE_HALF_W:0] probe_low_s2;
-  logic [PROBE_HALF_W-1:0] probe_high_s2;
-  logic [PROBE_HALF_W-1:0] probe_addend_high_s2;
-  chan_cfg_t schedule_cfg;
-  logic step_counted_s2;
-  logic [SCHEDULE_STEP_W-1:0] freq_step_s2;
-  logic [STEP_COUNT_W-1:0] step_count_s2;
-  logic [STEP_COUNT_W-1:0] step_count_inc_s2;
-  logic [RESEED_WINDOWS_W-1:0] false_run_s2;
-  logic [REFINE_WINDOWS_W-1:0] refine_run_s2;
-  logic [FLOOR_WINDOWS_W-1:0] floor_run_s2;
-  logic [LOSS_WINDOWS_W-1:0] loss_run_s2;
-  logic [SCHEDULE_STEP_W-1:0] schedule_steps_s2;
-  logic [SCHEDULE_SHIFT_W-1:0] schedule_length_shift_s2;
-  logic [SCHEDULE_LENGTH_W-1:0] schedule_step_length_s2;
-
-  assign schedule_cfg = regs_active_cfg[channel_s1];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_counted_s2 <= 1'b0;
-      refine_run_s2   <= '0;
-      floor_run_s2    <= '0;
-      loss_run_s2     <= '0;
-    end else if (valid_s1) begin
-      step_counted_s2 <= step_counted_s1;
-      refine_run_s2   <= refine_run_s1;
-      floor_run_s2    <= floor_run_s1;
-      loss_run_s2     <= loss_run_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      freq_step_s2             <= freq_step_s1;
-      step_count_s2            <= step_count_s1;
-      step_count_inc_s2        <= step_count_s1 + 1'b1;
-      false_run_s2             <= false_run_s1;
-      schedule_steps_s2        <= schedule_cfg.freq_steps;
-      schedule_length_shift_s2 <= schedule_cfg.freq_length_shift;
-      schedule_step_length_s2  <= schedule_cfg.freq_step_length;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      channel_s2       <= channel_s1;
-      lock_state_s2    <= lock_state_s1;
-      accumulate_s2    <= accumulate_s1;
-      holdoff_s2       <= holdoff_next_s1;
-      window_count_s2  <= window_count_s1 + WINDOW_W'(accumulate_s1);
-      probe_running_s2 <= probe_running_s1;
-      probe_count_s2   <= probe_count_s1 + PROBE_COUNT_W'(probe_add_s1);
-      probe_length_s2  <= probe_length_s1;
-      for (int k = 0; k < SUMS; k++) begin
-        sum_low_s2[k] <= {1'b0, window_sum_s1[k][HALF_W-1:0]} + {1'b0, addend_s1[k][HALF_W-1:0]};
-        sum_high_s2[k] <= window_sum_s1[k][LOCK_SUM_W-1:HALF_W];
-        addend_high_s2[k] <= addend_s1[k][LOCK_SUM_W-1:HALF_W];
-      end
-      if (probe_add_s1) begin
-        probe_low_s2 <= {1'b0, probe_sum_s1[PROBE_HALF_W-1:0]} + {1'b0, probe_error_s1};
-        probe_addend_high_s2 <= {PROBE_HALF_W{probe_error_s1[ERR_W-1]}};
-      end else begin
-        probe_low_s2         <= {1'b0, probe_sum_s1[PROBE_HALF_W-1:0]};
-        probe_addend_high_s2 <= '0;
-      end
-      probe_high_s2 <= probe_sum_s1[PROBE_SUM_W-1:PROBE_HALF_W];
-    end
-  end
-
-  // high halves with saturation
-  window_sum_t [SUMS-1:0] sum_raw_s2;
-  logic [SUMS-1:0] sum_overflow_s2;
-
-  always_comb begin
-    for (int k = 0; k < SUMS; k++) begin
-      sum_raw_s2[k] = {
-        sum_high_s2[k] + addend_high_s2[k] + HALF_W'(sum_low_s2[k][HALF_W]),
-        sum_low_s2[k][HALF_W-1:0]
-      };
-      sum_overflow_s2[k] = (sum_high_s2[k][HALF_W-1] == addend_high_s2[k][HALF_W-1])
-          && (sum_raw_s2[k][LOCK_SUM_W-1] != sum_high_s2[k][HALF_W-1]);
-    end
-  end
-
   channel_index_t channel_s3;
-  lock_state_e lock_state_s3;
-  logic accumulate_s3;
-  logic [HOLDOFF_W-1:0] holdoff_s3;
-  logic [WINDOW_W-1:0] window_count_s3;
-  window_sum_t [SUMS-1:0] window_sum_s3;
-  logic probe_running_s3;
-  logic probe_done_s3;
-  logic [PROBE_COUNT_W-1:0] probe_count_s3;
-  logic [PROBE_SUM_W-1:0] probe_sum_s3;
-  logic step_counted_s3;
-  logic [SCHEDULE_STEP_W-1:0] freq_step_s3;
-  logic [STEP_COUNT_W-1:0] step_count_s3;
-  logic [STEP_COUNT_W-1:0] step_count_inc_s3;
-  logic [RESEED_WINDOWS_W-1:0] false_run_s3;
-  logic [REFINE_WINDOWS_W-1:0] refine_run_s3;
-  logic [FLOOR_WINDOWS_W-1:0] floor_run_s3;
-  logic [LOSS_WINDOWS_W-1:0] loss_run_s3;
-  logic step_below_last_s3;
-  logic [STEP_EXPONENT_W-1:0] step_exponent_s3;
-  logic [SCHEDULE_LENGTH_W-1:0] step_base_s3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_counted_s3    <= 1'b0;
-      step_below_last_s3 <= 1'b0;
-      refine_run_s3      <= '0;
-      floor_run_s3       <= '0;
-      loss_run_s3        <= '0;
-    end else if (valid_s2) begin
-      step_counted_s3    <= step_counted_s2;
-      step_below_last_s3 <= freq_step_s2 < schedule_steps_s2;
-      refine_run_s3      <= refine_run_s2;
-      floor_run_s3       <= floor_run_s2;
-      loss_run_s3        <= loss_run_s2;
-    end
-  end
-
-  // step length exponent and base, a zero length reads as one
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      freq_step_s3 <= freq_step_s2;
-      step_count_s3 <= step_count_s2;
-      step_count_inc_s3 <= step_count_inc_s2;
-      false_run_s3 <= false_run_s2;
-      step_exponent_s3 <= STEP_EXPONENT_W'(freq_step_s2)
-          * STEP_EXPONENT_W'(schedule_length_shift_s2);
-      if (schedule_step_length_s2 == '0) begin
-        step_base_s3 <= SCHEDULE_LENGTH_W'(1);
-      end else begin
-        step_base_s3 <= schedule_step_length_s2;
-      end
-    end
-  end
+  channel_index_t channel_s4;
+  channel_index_t channel_s5;
+  channel_index_t channel_s6;
+  chan_cfg_t schedule_cfg;
+  chan_cfg_t magnitude_cfg;
 
   always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      channel_s2 <= channel_s1;
+    end
     if (valid_s2) begin
       channel_s3 <= channel_s2;
-      lock_state_s3 <= lock_state_s2;
-      accumulate_s3 <= accumulate_s2;
-      holdoff_s3 <= holdoff_s2;
-      window_count_s3 <= window_count_s2;
-      probe_running_s3 <= probe_running_s2;
-      probe_done_s3 <= probe_running_s2 && (probe_count_s2 == probe_length_s2);
-      probe_count_s3 <= probe_count_s2;
-      probe_sum_s3 <= {
-        probe_high_s2 + probe_addend_high_s2 + PROBE_HALF_W'(probe_low_s2[PROBE_HALF_W]),
-        probe_low_s2[PROBE_HALF_W-1:0]
-      };
-      for (int k = 0; k < SUMS; k++) begin
-        if (sum_overflow_s2[k]) begin
-          window_sum_s3[k] <= sum_high_s2[k][HALF_W-1] ? SUM_MIN : SUM_MAX;
-        end else begin
-          window_sum_s3[k] <= sum_raw_s2[k];
-        end
-      end
     end
-  end
-
-  // timing magnitude, window end and step length
-  chan_cfg_t magnitude_cfg;
-  assign magnitude_cfg = regs_active_cfg[channel_s3];
-
-  channel_index_t channel_s4;
-  lock_state_e lock_state_s4;
-  logic judge_s4;
-  logic [HOLDOFF_W-1:0] holdoff_s4;
-  logic [WINDOW_W-1:0] window_count_s4;
-  window_sum_t [SUMS-1:0] window_sum_s4;
-  logic [LOCK_SUM_W-1:0] timing_magnitude_s4;
-  logic [SUMS-1:0][THRESHOLD_W-1:0] threshold_s4;
-  logic [THRESHOLD_W-1:0] false_low_s4;
-  logic [THRESHOLD_W-1:0] ref_floor_s4;
-  logic [RESEED_WINDOWS_W-1:0] reseed_windows_s4;
-  logic step_counted_s4;
-  logic [SCHEDULE_STEP_W-1:0] freq_step_s4;
-  logic [STEP_COUNT_W-1:0] step_count_s4;
-  logic [STEP_COUNT_W-1:0] step_count_inc_s4;
-  logic [RESEED_WINDOWS_W-1:0] false_run_s4;
-  logic [REFINE_WINDOWS_W-1:0] refine_run_s4;
-  logic refine_limit_s4;
-  logic [FLOOR_WINDOWS_W-1:0] floor_run_s4;
-  logic floor_limit_s4;
-  logic [LOSS_WINDOWS_W-1:0] loss_run_s4;
-  logic loss_limit_s4;
-  logic step_below_last_s4;
-  logic [STEP_COUNT_W-1:0] step_length_s4;
-  logic probe_running_s4;
-  logic probe_done_s4;
-  logic [PROBE_COUNT_W-1:0] probe_count_s4;
-  logic [PROBE_SUM_W-1:0] probe_sum_s4;
-
-  always_ff @(posedge clk) begin
     if (valid_s3) begin
       channel_s4 <= channel_s3;
-      lock_state_s4 <= lock_state_s3;
-      judge_s4 <= accumulate_s3 && (window_count_s3 == magnitude_cfg.lock_window);
-      holdoff_s4 <= holdoff_s3;
-      window_count_s4 <= window_count_s3;
-      window_sum_s4 <= window_sum_s3;
-      threshold_s4[SUM_REFERENCE] <= magnitude_cfg.freq_threshold;
-      threshold_s4[SUM_TIMING] <= magnitude_cfg.timing_threshold;
-      threshold_s4[SUM_PHASE] <= magnitude_cfg.phase_threshold;
-      threshold_s4[SUM_MONITOR] <= magnitude_cfg.false_high;
-      false_low_s4 <= magnitude_cfg.false_low;
-      ref_floor_s4 <= magnitude_cfg.ref_floor;
-      reseed_windows_s4 <= magnitude_cfg.reseed_windows;
-      probe_running_s4 <= probe_running_s3;
-      probe_done_s4 <= probe_done_s3;
-      probe_count_s4 <= probe_count_s3;
-      probe_sum_s4 <= probe_sum_s3;
-      if (window_sum_s3[SUM_TIMING][LOCK_SUM_W-1]) begin
-        timing_magnitude_s4 <= -window_sum_s3[SUM_TIMING];
-      end else begin
-        timing_magnitude_s4 <= window_sum_s3[SUM_TIMING];
-      end
+    end
+    if (valid_s4) begin
+      channel_s5 <= channel_s4;
+    end
+    if (valid_s5) begin
+      channel_s6 <= channel_s5;
     end
   end
 
-  // run limits, where a zero refinement or floor field sets none and a zero
-  // loss field reads as one
-  logic refine_limit_s3;
-  logic floor_limit_s3;
-  logic loss_limit_s3;
+  assign schedule_cfg  = regs_active_cfg[channel_s1];
+  assign magnitude_cfg = regs_active_cfg[channel_s3];
 
-  assign refine_limit_s3 = (magnitude_cfg.refine_windows != '0)
-      && (refine_run_s3 >= magnitude_cfg.refine_windows - 1'b1);
-  assign floor_limit_s3 = (magnitude_cfg.floor_windows != '0)
-      && (floor_run_s3 >= magnitude_cfg.floor_windows - 1'b1);
-  assign loss_limit_s3 = (magnitude_cfg.loss_windows == '0)
-      || (loss_run_s3 >= magnitude_cfg.loss_windows - 1'b1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_counted_s4    <= 1'b0;
-      step_below_last_s4 <= 1'b0;
-      refine_run_s4      <= '0;
-      refine_limit_s4    <= 1'b0;
-      floor_run_s4       <= '0;
-      floor_limit_s4     <= 1'b0;
-      loss_run_s4        <= '0;
-      loss_limit_s4      <= 1'b0;
-    end else if (valid_s3) begin
-      step_counted_s4    <= step_counted_s3;
-      step_below_last_s4 <= step_below_last_s3;
-      refine_run_s4      <= refine_run_s3;
-      refine_limit_s4    <= refine_limit_s3;
-      floor_run_s4       <= floor_run_s3;
-      floor_limit_s4     <= floor_limit_s3;
-      loss_run_s4        <= loss_run_s3;
-      loss_limit_s4      <= loss_limit_s3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      freq_step_s4      <= freq_step_s3;
-      step_count_s4     <= step_count_s3;
-      step_count_inc_s4 <= step_count_inc_s3;
-      false_run_s4      <= false_run_s3;
-      step_length_s4    <= STEP_COUNT_W'(step_base_s3) << step_exponent_s3;
-    end
-  end
-
-  // only the timing threshold is unsigned and meets a magnitude
-  logic [SUMS-1:0] below_s4;
-  logic above_low_s4;
-  logic below_floor_s4;
-  window_sum_t reference_threshold_s4;
-  window_sum_t phase_threshold_s4;
-  window_sum_t false_high_s4;
-  window_sum_t false_low_wide_s4;
-  window_sum_t ref_floor_wide_s4;
-
-  assign reference_threshold_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_REFERENCE]));
-  assign phase_threshold_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_PHASE]));
-  assign false_high_s4 = LOCK_SUM_W'($signed(threshold_s4[SUM_MONITOR]));
-  assign false_low_wide_s4 = LOCK_SUM_W'($signed(false_low_s4));
-  assign ref_floor_wide_s4 = LOCK_SUM_W'($signed(ref_floor_s4));
-
-  always_comb begin
-    below_s4[SUM_REFERENCE] = window_sum_s4[SUM_REFERENCE] < reference_threshold_s4;
-    below_s4[SUM_TIMING] = timing_magnitude_s4 < LOCK_SUM_W'(threshold_s4[SUM_TIMING]);
-    below_s4[SUM_PHASE] = window_sum_s4[SUM_PHASE] < phase_threshold_s4;
-    below_s4[SUM_MONITOR] = window_sum_s4[SUM_MONITOR] < false_high_s4;
-    above_low_s4 = window_sum_s4[SUM_MONITOR] > false_low_wide_s4;
-    below_floor_s4 = window_sum_s4[SUM_REFERENCE] <= ref_floor_wide_s4;
-  end
-
-  // threshold compares
-  channel_index_t channel_s5;
-  lock_state_e lock_state_s5;
+  // window and probe sums, threshold compares
   logic judge_s5;
-  logic [HOLDOFF_W-1:0] holdoff_s5;
-  logic [WINDOW_W-1:0] window_count_s5;
-  window_sum_t [SUMS-1:0] window_sum_s5;
   logic [SUMS-1:0] below_s5;
   logic above_low_s5;
   logic below_floor_s5;
-  logic [RESEED_WINDOWS_W-1:0] reseed_windows_s5;
-  logic step_counted_s5;
-  logic [SCHEDULE_STEP_W-1:0] freq_step_s5;
-  logic [STEP_COUNT_W-1:0] step_count_s5;
-  logic [STEP_COUNT_W-1:0] step_count_inc_s5;
-  logic [RESEED_WINDOWS_W-1:0] false_run_s5;
-  logic [REFINE_WINDOWS_W-1:0] refine_run_s5;
-  logic refine_limit_s5;
-  logic [FLOOR_WINDOWS_W-1:0] floor_run_s5;
-  logic floor_limit_s5;
-  logic [LOSS_WINDOWS_W-1:0] loss_run_s5;
-  logic loss_limit_s5;
-  logic step_below_last_s5;
-  logic step_full_s5;
-  logic step_done_s5;
-  logic probe_running_s5;
-  logic probe_done_s5;
-  logic [PROBE_COUNT_W-1:0] probe_count_s5;
-  logic [PROBE_SUM_W-1:0] probe_sum_s5;
-
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      channel_s5       <= channel_s4;
-      lock_state_s5    <= lock_state_s4;
-      judge_s5         <= judge_s4;
-      holdoff_s5       <= holdoff_s4;
-      window_count_s5  <= window_count_s4;
-      window_sum_s5    <= window_sum_s4;
-      probe_running_s5 <= probe_running_s4;
-      probe_done_s5    <= probe_done_s4;
-      probe_count_s5   <= probe_count_s4;
-      probe_sum_s5     <= probe_sum_s4;
-      below_s5         <= below_s4;
-      above_low_s5     <= above_low_s4;
-      below_floor_s5   <= below_floor_s4;
-    end
-  end
-
-  // step length reached before and after this job's count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_counted_s5    <= 1'b0;
-      step_below_last_s5 <= 1'b0;
-      step_full_s5       <= 1'b0;
-      step_done_s5       <= 1'b0;
-      refine_run_s5      <= '0;
-      refine_limit_s5    <= 1'b0;
-      floor_run_s5       <= '0;
-      floor_limit_s5     <= 1'b0;
-      loss_run_s5        <= '0;
-      loss_limit_s5      <= 1'b0;
-    end else if (valid_s4) begin
-      step_counted_s5    <= step_counted_s4;
-      step_below_last_s5 <= step_below_last_s4;
-      step_full_s5       <= step_count_s4 >= step_length_s4;
-      step_done_s5       <= step_count_inc_s4 >= step_length_s4;
-      refine_run_s5      <= refine_run_s4;
-      refine_limit_s5    <= refine_limit_s4;
-      floor_run_s5       <= floor_run_s4;
-      floor_limit_s5     <= floor_limit_s4;
-      loss_run_s5        <= loss_run_s4;
-      loss_limit_s5      <= loss_limit_s4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      reseed_windows_s5 <= reseed_windows_s4;
-      freq_step_s5      <= freq_step_s4;
-      step_count_s5     <= step_count_s4;
-      step_count_inc_s5 <= step_count_inc_s4;
-      false_run_s5      <= false_run_s4;
-    end
-  end
-
-  // window judgement
-  logic freq_good_s5;
-  logic timing_good_s5;
-  logic phase_good_s5;
-  logic false_lock_s5;
-  lock_state_e lock_state_next_s5;
   logic reseed_s5;
-  logic lock_event_s5;
-  logic loss_event_s5;
-
-  assign freq_good_s5   = !below_s5[SUM_REFERENCE];
-  assign timing_good_s5 = below_s5[SUM_TIMING];
-  assign phase_good_s5  = COHERENT ? !below_s5[SUM_PHASE] : 1'b1;
-  assign false_lock_s5  = !(below_s5[SUM_MONITOR] && above_low_s5) && timing_good_s5;
-
-  // schedule step and step count
-  logic [SCHEDULE_STEP_W-1:0] freq_step_advanced_s5;
-  logic [STEP_COUNT_W-1:0] step_count_advanced_s5;
-  logic schedule_complete_s5;
-
-  always_comb begin
-    freq_step_advanced_s5  = freq_step_s5;
-    step_count_advanced_s5 = step_count_s5;
-    if (step_counted_s5) begin
-      if (step_below_last_s5 && step_done_s5) begin
-        freq_step_advanced_s5  = freq_step_s5 + 1'b1;
-        step_count_advanced_s5 = '0;
-      end else if (step_below_last_s5 || !step_full_s5) begin
-        step_count_advanced_s5 = step_count_inc_s5;
-      end
-    end
-  end
-
-  // a judged job is always counted in state 0, so the last step is complete
-  // exactly when this job's count reaches its length
-  assign schedule_complete_s5 = !step_below_last_s5 && step_done_s5;
-
-  // re-seed run in tracking
-  logic [RESEED_WINDOWS_W:0] false_run_inc_s5;
-  logic [RESEED_WINDOWS_W-1:0] reseed_run_s5;
-  logic false_run_full_s5;
-
-  assign false_run_inc_s5 = false_run_s5 + 1'b1;
-  assign reseed_run_s5 = (reseed_windows_s5 == '0) ? RESEED_WINDOWS_W'(1) : reseed_windows_s5;
-  assign false_run_full_s5 = false_run_inc_s5 >= (RESEED_WINDOWS_W + 1)'(reseed_run_s5);
-
-  // floor re-seed in states 3 and 1, loss run in tracking
-  logic floor_reseed_s5;
-  logic window_bad_s5;
-
-  assign floor_reseed_s5 = below_floor_s5 && floor_limit_s5;
-  assign window_bad_s5   = !freq_good_s5 || !timing_good_s5 || !phase_good_s5;
-
-  // state 0 never re-seeds
-  always_comb begin
-    lock_state_next_s5 = lock_state_s5;
-    reseed_s5          = 1'b0;
-    lock_event_s5      = 1'b0;
-    loss_event_s5      = 1'b0;
-    if (judge_s5) begin
-      unique case (lock_state_s5)
-        LOCK_FREQ_ACQ: begin
-          if (schedule_complete_s5) begin
-            lock_state_next_s5 = LOCK_FREQ_FINE;
-          end
-        end
-        LOCK_FREQ_FINE: begin
-          if (refine_limit_s5) begin
-            reseed_s5          = 1'b1;
-            lock_state_next_s5 = LOCK_FREQ_ACQ;
-          end else if (false_lock_s5) begin
-            reseed_s5 = 1'b1;
-          end else if (freq_good_s5) begin
-            lock_state_next_s5 = LOCK_SYNC_ACQ;
-          end else if (floor_reseed_s5) begin
-            reseed_s5 = 1'b1;
-          end
-        end
-        LOCK_SYNC_ACQ: begin
-          if (false_lock_s5) begin
-            reseed_s5 = 1'b1;
-          end else if (floor_reseed_s5) begin
-            reseed_s5          = 1'b1;
-            lock_state_next_s5 = LOCK_FREQ_FINE;
-          end else if (!freq_good_s5) begin
-            lock_state_next_s5 = LOCK_FREQ_ACQ;
-          end else if (timing_good_s5 && phase_good_s5) begin
-            lock_state_next_s5 = LOCK_TRACK;
-            lock_event_s5      = 1'b1;
-          end else if (refine_limit_s5) begin
-            reseed_s5          = 1'b1;
-            lock_state_next_s5 = LOCK_FREQ_ACQ;
-          end else if (!phase_good_s5) begin
-            lock_state_next_s5 = LOCK_FREQ_FINE;
-          end
-        end
-        LOCK_TRACK: begin
-          if (false_lock_s5 && false_run_full_s5) begin
-            reseed_s5          = 1'b1;
-            loss_event_s5      = 1'b1;
-            lock_state_next_s5 = LOCK_SYNC_ACQ;
-          end else if (!freq_good_s5 && loss_limit_s5) begin
-            loss_event_s5      = 1'b1;
-            lock_state_next_s5 = LOCK_FREQ_ACQ;
-          end else if (window_bad_s5 && loss_limit_s5) begin
-            loss_event_s5      = 1'b1;
-            lock_state_next_s5 = LOCK_SYNC_ACQ;
-          end
-        end
-      endcase
-    end
-  end
-
-  // schedule restart and runs
-  logic [SCHEDULE_STEP_W-1:0] freq_step_next_s5;
-  logic [STEP_COUNT_W-1:0] step_count_next_s5;
-  logic [RESEED_WINDOWS_W-1:0] false_run_next_s5;
-  logic refining_s5;
-  logic refining_next_s5;
-  logic [REFINE_WINDOWS_W-1:0] refine_run_next_s5;
-  logic [FLOOR_WINDOWS_W-1:0] floor_run_next_s5;
-  logic [LOSS_WINDOWS_W-1:0] loss_run_next_s5;
-
-  assign refining_s5 = (lock_state_s5 == LOCK_FREQ_FINE) || (lock_state_s5 == LOCK_SYNC_ACQ);
-  assign refining_next_s5 = (lock_state_next_s5 == LOCK_FREQ_FINE)
-      || (lock_state_next_s5 == LOCK_SYNC_ACQ);
-
-  always_comb begin
-    freq_step_next_s5  = freq_step_advanced_s5;
-    step_count_next_s5 = step_count_advanced_s5;
-    if ((lock_state_s5 != LOCK_FREQ_ACQ) && (lock_state_next_s5 == LOCK_FREQ_ACQ)) begin
-      freq_step_next_s5  = '0;
-      step_count_next_s5 = '0;
-    end
-
-    false_run_next_s5 = false_run_s5;
-    if (judge_s5) begin
-      if ((lock_state_s5 != LOCK_TRACK) || (lock_state_next_s5 != LOCK_TRACK)) begin
-        false_run_next_s5 = '0;
-      end else if (false_lock_s5) begin
-        false_run_next_s5 = false_run_inc_s5[RESEED_WINDOWS_W-1:0];
-      end else if (false_run_s5 != '0) begin
-        false_run_next_s5 = false_run_s5 - 1'b1;
-      end
-    end
-
-    refine_run_next_s5 = refine_run_s5;
-    if (judge_s5) begin
-      if (!refining_s5 || !refining_next_s5) begin
-        refine_run_next_s5 = '0;
-      end else if (refine_run_s5 != '1) begin
-        refine_run_next_s5 = refine_run_s5 + 1'b1;
-      end
-    end
-
-    floor_run_next_s5 = floor_run_s5;
-    if (judge_s5) begin
-      if (!refining_s5 || !refining_next_s5 || reseed_s5) begin
-        floor_run_next_s5 = '0;
-      end else if (below_floor_s5) begin
-        if (floor_run_s5 != '1) begin
-          floor_run_next_s5 = floor_run_s5 + 1'b1;
-        end
-      end else if (floor_run_s5 != '0) begin
-        floor_run_next_s5 = floor_run_s5 - 1'b1;
-      end
-    end
-
-    // a bad window that stays in tracking leaves the run below its limit
-    loss_run_next_s5 = loss_run_s5;
-    if (judge_s5) begin
-      if ((lock_state_s5 != LOCK_TRACK) || (lock_state_next_s5 != LOCK_TRACK)) begin
-        loss_run_next_s5 = '0;
-      end else if (window_bad_s5) begin
-        loss_run_next_s5 = loss_run_s5 + 1'b1;
-      end else if (loss_run_s5 != '0) begin
-        loss_run_next_s5 = loss_run_s5 - 1'b1;
-      end
-    end
-  end
-
-  channel_index_t channel_s6;
-  lock_state_e lock_state_s6;
   logic [HOLDOFF_W-1:0] holdoff_s6;
   logic [WINDOW_W-1:0] window_count_s6;
   window_sum_t [SUMS-1:0] window_sum_s6;
-  logic reseed_s6;
-  logic lock_event_s6;
-  logic loss_event_s6;
   logic probe_running_s6;
   logic probe_done_s6;
   logic [PROBE_COUNT_W-1:0] probe_count_s6;
   logic [PROBE_SUM_W-1:0] probe_sum_s6;
+
+  pg_lock_window #(
+      .SUMS       (SUMS),
+      .HOLDOFF_W  (HOLDOFF_W),
+      .WINDOW_W   (WINDOW_W),
+      .THRESHOLD_W(THRESHOLD_W)
+  ) u_lock_window (
+      .clk(clk),
+      .monitor_window_stage_valid({valid_s5, valid_s4, valid_s3, valid_s2, valid_s1}),
+      .monitor_window_accumulate_s1(accumulate_s1),
+      .monitor_window_holdoff_s1(holdoff_next_s1),
+      .monitor_window_count_s1(window_count_s1),
+      .monitor_window_sum_s1(window_sum_s1),
+      .monitor_window_addend_s1(addend_s1),
+      .monitor_window_probe_running_s1(probe_running_s1),
+      .monitor_window_probe_add_s1(probe_add_s1),
+      .monitor_window_probe_error_s1(probe_error_s1),
+      .monitor_window_probe_count_s1(probe_count_s1),
+      .monitor_window_probe_length_s1(probe_length_s1),
+      .monitor_window_probe_sum_s1(probe_sum_s1),
+      .monitor_window_cfg_s3(magnitude_cfg),
+      .rules_window_reseed_s5(reseed_s5),
+      .window_rules_judge_s5(judge_s5),
+      .window_rules_below_s5(below_s5),
+      .window_rules_above_low_s5(above_low_s5),
+      .window_rules_below_floor_s5(below_floor_s5),
+      .window_monitor_holdoff_s6(holdoff_s6),
+      .window_monitor_count_s6(window_count_s6),
+      .window_monitor_sum_s6(window_sum_s6),
+      .window_monitor_probe_running_s6(probe_running_s6),
+      .window_monitor_probe_done_s6(probe_done_s6),
+      .window_monitor_probe_count_s6(probe_count_s6),
+      .window_monitor_probe_sum_s6(probe_sum_s6)
+  );
+
+  // lock rules, schedule and runs
+  lock_state_e lock_state_s6;
+  logic reseed_s6;
+  logic lock_event_s6;
+  logic loss_event_s6;
   logic [SCHEDULE_STEP_W-1:0] freq_step_s6;
   logic [STEP_COUNT_W-1:0] step_count_s6;
   logic [RESEED_WINDOWS_W-1:0] false_run_s6;
@@ -807,42 +298,40 @@ module pg_lock_monitor
   logic [FLOOR_WINDOWS_W-1:0] floor_run_s6;
   logic [LOSS_WINDOWS_W-1:0] loss_run_s6;
 
-  always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      freq_step_s6  <= freq_step_next_s5;
-      step_count_s6 <= step_count_next_s5;
-      false_run_s6  <= false_run_next_s5;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refine_run_s6 <= '0;
-      floor_run_s6  <= '0;
-      loss_run_s6   <= '0;
-    end else if (valid_s5) begin
-      refine_run_s6 <= refine_run_next_s5;
-      floor_run_s6  <= floor_run_next_s5;
-      loss_run_s6   <= loss_run_next_s5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      channel_s6       <= channel_s5;
-      lock_state_s6    <= lock_state_next_s5;
-      holdoff_s6       <= reseed_s5 ? HOLDOFF_JOBS : holdoff_s5;
-      window_count_s6  <= judge_s5 ? '0 : window_count_s5;
-      window_sum_s6    <= judge_s5 ? '0 : window_sum_s5;
-      reseed_s6        <= reseed_s5;
-      lock_event_s6    <= lock_event_s5;
-      loss_event_s6    <= loss_event_s5;
-      probe_running_s6 <= probe_running_s5 && !probe_done_s5;
-      probe_done_s6    <= probe_done_s5;
-      probe_count_s6   <= probe_count_s5;
-      probe_sum_s6     <= probe_sum_s5;
-    end
-  end
+  pg_lock_rules #(
+      .COHERENT    (COHERENT),
+      .SUMS        (SUMS),
+      .STEP_COUNT_W(STEP_COUNT_W)
+  ) u_lock_rules (
+      .clk(clk),
+      .rst_n(rst_n),
+      .monitor_rules_stage_valid({valid_s5, valid_s4, valid_s3, valid_s2, valid_s1}),
+      .monitor_rules_lock_state_s1(lock_state_s1),
+      .monitor_rules_accumulate_s1(accumulate_s1),
+      .monitor_rules_freq_step_s1(freq_step_s1),
+      .monitor_rules_step_count_s1(step_count_s1),
+      .monitor_rules_false_run_s1(false_run_s1),
+      .monitor_rules_refine_run_s1(refine_run_s1),
+      .monitor_rules_floor_run_s1(floor_run_s1),
+      .monitor_rules_loss_run_s1(loss_run_s1),
+      .monitor_rules_cfg_s1(schedule_cfg),
+      .monitor_rules_cfg_s3(magnitude_cfg),
+      .window_rules_judge_s5(judge_s5),
+      .window_rules_below_s5(below_s5),
+      .window_rules_above_low_s5(above_low_s5),
+      .window_rules_below_floor_s5(below_floor_s5),
+      .rules_window_reseed_s5(reseed_s5),
+      .rules_monitor_lock_state_s6(lock_state_s6),
+      .rules_monitor_reseed_s6(reseed_s6),
+      .rules_monitor_lock_event_s6(lock_event_s6),
+      .rules_monitor_loss_event_s6(loss_event_s6),
+      .rules_monitor_freq_step_s6(freq_step_s6),
+      .rules_monitor_step_count_s6(step_count_s6),
+      .rules_monitor_false_run_s6(false_run_s6),
+      .rules_monitor_refine_run_s6(refine_run_s6),
+      .rules_monitor_floor_run_s6(floor_run_s6),
+      .rules_monitor_loss_run_s6(loss_run_s6)
+  );
 
   assign monitor_loop_reseed_s6 = reseed_s6;
 

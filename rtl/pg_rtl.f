@@ -19,6 +19,8 @@ rtl/pg_front_end.sv
 rtl/pg_front_queue.sv
 rtl/pg_ingress.sv
 rtl/pg_ingress_write_queue.sv
+rtl/pg_lock_rules.sv
+rtl/pg_lock_window.sv
 rtl/pg_lock_monitor.sv
 rtl/pg_loop_filters.sv
 rtl/pg_loop_gain.sv
