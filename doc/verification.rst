@@ -540,18 +540,21 @@ register channel, because its only new line with such an operator is the
 shadow write enable, which begins with ``end else if`` and is skipped like
 every line that begins with ``end``. All six faults therefore fall to
 ``unit-loops``, and all six are killed. The draw ran before the refinement
-limit was added, which moved the lines to those given below, so the same
-command on the present tree need not give the same six:
+limit was added and before the lock monitor was split into
+``pg_lock_monitor``, ``pg_lock_window`` and ``pg_lock_rules``, which moved
+the lines to the files and lines given below with the same text (and faults
+8 and 25 likewise), so the same command on the present tree need not give
+the same six:
 
 ==  ==========================  ================  ============================================
 id  line                        change            caught by
 ==  ==========================  ================  ============================================
-31  ``pg_loop_filters.sv:183``  ``+`` to ``-``    checker ``freq_gain_of_lock_state_and_step``
-32  ``pg_lock_monitor.sv:458``  ``<`` to ``<=``   bench reference in the ``fall_back`` test
-33  ``pg_lock_monitor.sv:577``  ``+`` to ``-``    checker ``tracking_reseeds_after_run``
-34  ``pg_lock_monitor.sv:461``  ``>`` to ``>=``   bench reference in the ``false_band`` test
-35  ``pg_lock_monitor.sv:620``  ``&&`` to ``||``  checker ``reseed_only_on_false_lock``
-36  ``pg_lock_monitor.sv:313``  ``<`` to ``<=``   checker ``step_within_schedule``
+31  ``pg_loop_filters.sv:188``  ``+`` to ``-``    checker ``freq_gain_of_lock_state_and_step``
+32  ``pg_lock_window.sv:226``   ``<`` to ``<=``   bench reference in the ``fall_back`` test
+33  ``pg_lock_rules.sv:335``    ``+`` to ``-``    checker ``tracking_reseeds_after_run``
+34  ``pg_lock_window.sv:229``   ``>`` to ``>=``   bench reference in the ``false_band`` test
+35  ``pg_lock_rules.sv:390``    ``&&`` to ``||``  checker ``reseed_only_on_false_lock``
+36  ``pg_lock_rules.sv:142``    ``<`` to ``<=``   checker ``step_within_schedule``
 ==  ==========================  ================  ============================================
 
 With the cache of a prior ``unit-loops`` run, the six took 92 s of CPU time

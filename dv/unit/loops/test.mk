@@ -2,7 +2,7 @@ VERILATOR ?= verilator
 
 LOOPS_BUILD := build/loops
 LOOPS_RTL := rtl/pg_pkg.sv rtl/pg_det_queue.sv rtl/pg_det_project.sv rtl/pg_det_masked_sum.sv rtl/pg_det_fdd.sv rtl/pg_det_ted.sv rtl/pg_det_lock_stats.sv rtl/pg_error_detectors.sv \
-	rtl/pg_loop_gain.sv rtl/pg_lock_monitor.sv rtl/pg_loop_filters.sv
+	rtl/pg_loop_gain.sv rtl/pg_lock_rules.sv rtl/pg_lock_window.sv rtl/pg_lock_monitor.sv rtl/pg_loop_filters.sv
 LOOPS_DV := dv/checkers/pg_error_detectors_checker.sv dv/checkers/pg_lock_monitor_checker.sv \
 	dv/checkers/pg_loop_filters_checker.sv \
 	dv/unit/loops/tb_loops.sv
