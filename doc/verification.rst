@@ -177,6 +177,11 @@ interrupted lock-monitor runs    a loss run of three windows in tracking cut    
 false lock on the RTL            the twenty 3RC runs of ``target-false-lock``    ``target-false-lock-rtl``
                                  with the loop file's monitor settings, ten
                                  channels per simulation, both builds
+open-loop S-curves               GMSK TED, PED, FDD and monitor TED through the  ``target-scurves``
+                                 probe, sixteen offsets each, probe sums equal
+                                 to the bit-true model, zero crossing and slope
+                                 within 5 % of the double-precision model, both
+                                 builds
 planted faults                   36 one-line faults                               ``mutants``
 ===============================  ==============================================  ===================
 
@@ -422,6 +427,53 @@ settings of the loop file were tuned in the double-precision model on seeds
 9000 to 9079, 9120 to 9319, 9500 to 9519 and 9700 to 9779, and none on the
 measurement seeds. The fixed monitor setting of ``target-false-lock`` was
 chosen on 160 separate tuning runs, whose seeds are not recorded in the tree.
+
+Open-loop S-curves
+------------------
+
+``target-scurves`` measures the GMSK error detectors of both builds open
+loop through the S-curve probe. Each of the simulations ``scurve_ted``,
+``scurve_ped``, ``scurve_fdd`` and ``scurve_monitor`` runs sixteen channels
+at 8 Msym/s with every loop gain at zero. The channels carry the same
+noiseless symbols, each with its own offset, and after 200 symbols every
+channel commits a probe of 8,000 errors. Timing offsets step by 0.025
+symbol, phase offsets by 0.05 rad and frequency offsets by 0.005 cycles per
+symbol. The sweeps of the coherent TED, the PED and the FDD are centred on
+zero. The noncoherent TED and the monitor TED cross zero at a delay of about
+-0.05 symbol in both models, so their sweeps run from -0.2375 to 0.1375
+symbol.
+
+The scoreboard checks every probe sum against the bit-true model, and the
+target repeats the bit-true model and runs the double-precision model on the
+same stimulus. It fits a line through the points within 0.4 input samples,
+0.3 rad or 0.03 cycles per symbol of the zero crossing, once for each curve.
+The crossing of the RTL curve must lie within 5 % of that half width of the
+crossing of each model, and its slope within 5 % of each model's slope. The
+noncoherent build forms no PED error, so its PED probe runs for 1,000
+errors and every sum must be zero, in both models as well.
+
+The measured crossings are in input samples for the TED and the monitor TED
+(four per symbol), in radians for the PED and in cycles per symbol for the
+FDD, and the slopes are per the same units. The RTL figures equal those of
+the bit-true model exactly, and every noncoherent PED sum was zero.
+
+=======================  =============  ================  ==========  =============
+build and detector       crossing, RTL  crossing, double  slope, RTL  slope, double
+=======================  =============  ================  ==========  =============
+coherent TED                  -0.00009          -0.00009    2,515.92       2,515.80
+coherent PED                  -0.00007          -0.00007   18,056.99      18,057.04
+coherent FDD                  -0.00240          -0.00240   25,591.97      25,591.86
+coherent monitor TED          -0.19868          -0.19868      632.83         632.81
+noncoherent TED               -0.21131          -0.21135       81.31          81.27
+noncoherent FDD               -0.00240          -0.00240   25,591.97      25,591.86
+noncoherent monitor TED       -0.19868          -0.20230      632.83         621.24
+=======================  =============  ================  ==========  =============
+
+The FDD and monitor TED sums are identical in the two builds, on the RTL
+and in the bit-true model. The depth-one branch of the double-precision
+model differs between its builds in some jobs, so its noncoherent monitor
+TED is 1.9 % less steep than the bit-true one and crosses 0.0036 input
+samples lower.
 
 Layout size parameters
 ----------------------

@@ -404,12 +404,14 @@ void test_detection_segment(Bench &bench, double es_n0_db, uint64_t symbols) {
 
 // open-loop S-curve with one channel per offset and every loop at zero gain. All channels carry
 // the same data to keep the pattern noise common to the points, and the probe starts once the
-// trellis has settled.
+// trellis has settled. The noncoherent TED and the monitor TED of GMSK cross zero about 0.05
+// symbol early, so their sweeps are centred there. The noncoherent PED probe only has to read
+// zero, because that build forms no PED error, so it runs a shorter probe.
 void test_scurve(Bench &bench, unsigned select) {
-  const char *names[3] = {"ted", "ped", "fdd"};
-  const double first[3] = {-0.1875, -0.375, -0.0375};
-  const double step[3] = {0.025, 0.05, 0.005};
-  const unsigned length = 8000;
+  const char *names[4] = {"ted", "ped", "fdd", "monitor"};
+  const double first[4] = {coherent_build ? -0.1875 : -0.2375, -0.375, -0.0375, -0.2375};
+  const double step[4] = {0.025, 0.05, 0.005, 0.025};
+  const unsigned length = select == 1 && !coherent_build ? 1000 : 8000;
   const uint64_t seed = 62000 + select;
 
   const Gmsk gmsk = load_gmsk();
@@ -421,7 +423,7 @@ void test_scurve(Bench &bench, unsigned select) {
     offsets[c] = first[select] + step[select] * c;
     pg::CpmSettings settings;
     settings.seed = seed;
-    if (select == 0) settings.timing_offset = offsets[c];
+    if (select == 0 || select == 3) settings.timing_offset = offsets[c];
     if (select == 1) settings.phase_offset = offsets[c];
     if (select == 2) settings.freq_offset = offsets[c];
     start_channel(bench, c, config, std::make_shared<ModulatorSource>(settings));
@@ -453,8 +455,10 @@ void test_scurve(Bench &bench, unsigned select) {
     const uint64_t high = bench.apb_read(channel_base(c) + kRegProbeSumHigh);
     const int64_t sum = int64_t(((high << 32) | low) << 16) >> 16;
     char text[200];
-    std::snprintf(text, sizeof text, "scurve %s ctrl 0x%08x offset %.6f seed %" PRIu64 " job %u length %u sum %" PRId64,
-                  names[select], config.reg[pg::REG_CTRL], offsets[c], seed, jobs[c], length, sum);
+    std::snprintf(text, sizeof text,
+                  "scurve %s %s ctrl 0x%08x offset %.6f seed %" PRIu64 " job %u length %u sum %" PRId64,
+                  coherent_build ? "coherent" : "noncoherent", names[select], config.reg[pg::REG_CTRL], offsets[c],
+                  seed, jobs[c], length, sum);
     bench.note(text);
   }
   check_all(bench, 300000);
@@ -589,6 +593,7 @@ const TestRegistration detect_segment_test("detect_segment", 3000000, [](Bench &
 const TestRegistration scurve_ted_test("scurve_ted", 2000000, [](Bench &b) { test_scurve(b, 0); });
 const TestRegistration scurve_ped_test("scurve_ped", 2000000, [](Bench &b) { test_scurve(b, 1); });
 const TestRegistration scurve_fdd_test("scurve_fdd", 2000000, [](Bench &b) { test_scurve(b, 2); });
+const TestRegistration scurve_monitor_test("scurve_monitor", 2000000, [](Bench &b) { test_scurve(b, 3); });
 const TestRegistration probe_false_crossing_test("probe_false_crossing", 2000000, test_probe_false_crossing);
 
 }  // namespace

@@ -16,8 +16,9 @@ TOP_TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb
 # build:test pairs; the noncoherent build runs the bit-exact subset
 TOP_TB_RUNS := coherent:acquire_12db coherent:acquire_8db coherent:track_12db coherent:track_8db coherent:rates coherent:global_reset \
 	coherent:backpressure coherent:soft_reset coherent:reconfigure coherent:flood coherent:full_load \
-	coherent:detect_segment coherent:scurve_ted coherent:scurve_ped coherent:scurve_fdd coherent:probe_false_crossing \
-	noncoherent:rates noncoherent:soft_reset noncoherent:reconfigure noncoherent:full_load
+	coherent:detect_segment coherent:scurve_ted coherent:scurve_ped coherent:scurve_fdd coherent:scurve_monitor \
+	coherent:probe_false_crossing noncoherent:rates noncoherent:soft_reset noncoherent:reconfigure noncoherent:full_load \
+	noncoherent:scurve_ted noncoherent:scurve_ped noncoherent:scurve_fdd noncoherent:scurve_monitor
 
 -include $(foreach group,$(TOP_TB_GROUPS),dv/tb/runs_$(group).mk)
 

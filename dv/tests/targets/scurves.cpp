@@ -37,14 +37,18 @@ struct Detector {
   double scale;       // printed offset units per modulator unit
   double half_width;  // of the fitted stretch around the crossing, in printed units
   const char *key;    // analytic slope in the loop file
+  const char *noncoherent_key;
 };
 
 // offsets are printed in input samples (sps 4), radians and cycles per symbol
 const Detector kDetectors[] = {
-    {"ted", 0, "input sample", "input samples", 4.0, 0.4, "kp_ted_sps4"},
-    {"ped", 1, "rad", "rad", 1.0, 0.3, "kp_ped"},
-    {"fdd", 2, "cycle/symbol", "cycles/symbol", 1.0, 0.03, "kp_fdd"},
+    {"ted", 0, "input sample", "input samples", 4.0, 0.4, "kp_ted_sps4", "kp_ted_nc_sps4"},
+    {"ped", 1, "rad", "rad", 1.0, 0.3, "kp_ped", "kp_ped"},
+    {"fdd", 2, "cycle/symbol", "cycles/symbol", 1.0, 0.03, "kp_fdd", "kp_fdd"},
+    {"monitor", 3, "input sample", "input samples", 4.0, 0.4, "kp_monitor_sps4", "kp_monitor_sps4"},
 };
+
+const char *const kBuilds[] = {"coherent", "noncoherent"};
 
 struct Measured {
   double offset = 0.0;  // modulator units: symbols, radians, cycles per symbol
@@ -77,7 +81,7 @@ CpmSettings signal(unsigned select, double offset, uint64_t seed) {
   CpmSettings s;
   s.sps = 0x4000;
   s.seed = seed;
-  if (select == 0) s.timing_offset = offset;
+  if (select == 0 || select == 3) s.timing_offset = offset;
   if (select == 1) s.phase_offset = offset;
   if (select == 2) s.freq_offset = offset;
   return s;
@@ -92,15 +96,15 @@ Config open_loop(uint32_t ctrl) {
   return config;
 }
 
-void model_point(const Detector &detector, uint32_t ctrl, const Profile &profile, const FloatProfile &float_profile,
-                 const LoopSettings &loop, Measured &point) {
+void model_point(const Detector &detector, bool coherent, uint32_t ctrl, const Profile &profile,
+                 const FloatProfile &float_profile, const LoopSettings &loop, Measured &point) {
   CpmModulator source(signal(detector.select, point.offset, point.seed));
   const Config config = open_loop(ctrl);
   Config probing = config;
   probing.reg[REG_PROBE] = 1 | (detector.select << 1) | uint32_t(point.length << 16);
-  ChannelModel bit_true(true, config, profile);
+  ChannelModel bit_true(coherent, config, profile);
 
-  FloatConfig float_cfg = float_config(loop, 4, false);
+  FloatConfig float_cfg = float_config(loop, 4, false, coherent);
   float_cfg.detect_mask = (ctrl >> 4) & 15;
   float_cfg.ted_mask = (ctrl >> 8) & 15;
   float_cfg.ped_mask = (ctrl >> 12) & 15;
@@ -138,7 +142,8 @@ void model_point(const Detector &detector, uint32_t ctrl, const Profile &profile
   double sum = 0.0;
   for (uint64_t n = point.job; n < point.job + point.length; ++n) {
     const FloatTrace &t = traces[n];
-    sum += detector.select == 0 ? t.ted : detector.select == 1 ? t.ped : t.fdd;
+    const double errors[4] = {t.ted, t.ped, t.fdd, t.monitor};
+    sum += errors[detector.select];
   }
   point.reference = sum / double(point.length);
 }
@@ -198,18 +203,18 @@ std::map<std::string, std::vector<Measured>> read_log(const std::string &path, s
     if (word == "PASS" || word == "FAIL") {
       std::string name;
       fields >> name;
-      const size_t dot = name.find(".scurve_");
-      if (dot != std::string::npos) verdict[name.substr(dot + 8)] = word == "PASS";
+      if (name.find(".scurve_") != std::string::npos) verdict[name] = word == "PASS";
       continue;
     }
     if (word != "scurve") continue;
-    std::string name, k1, k2, k3, k4, k5, k6;
+    std::string build, detector, k1, k2, k3, k4, k5, k6;
     Measured m;
     std::string ctrl_text;
-    if (!(fields >> name >> k1 >> ctrl_text >> k2 >> m.offset >> k3 >> m.seed >> k4 >> m.job >> k5 >> m.length >> k6 >>
-          m.rtl_sum) ||
+    if (!(fields >> build >> detector >> k1 >> ctrl_text >> k2 >> m.offset >> k3 >> m.seed >> k4 >> m.job >> k5 >>
+          m.length >> k6 >> m.rtl_sum) ||
         k1 != "ctrl" || k2 != "offset" || k3 != "seed" || k4 != "job" || k5 != "length" || k6 != "sum" || m.length == 0)
       throw std::runtime_error("unparsed line in " + path + ": " + line);
+    const std::string name = build + ".scurve_" + detector;
     ctrl[name] = uint32_t(std::stoul(ctrl_text, nullptr, 16));
     m.rtl = double(m.rtl_sum) / double(m.length);
     points[name].push_back(m);
@@ -219,6 +224,63 @@ std::map<std::string, std::vector<Measured>> read_log(const std::string &path, s
 
 double percent(double a, double b) { return 100.0 * (a / b - 1.0); }
 
+// bit-true sums and zero crossings and slopes of one curve
+void compare_curve(const std::string &build, const Detector &detector, std::vector<Measured> &points, uint32_t ctrl,
+                   bool passed_run, const Profile &profile, const FloatProfile &float_profile,
+                   const LoopSettings &loop) {
+  const bool coherent = build == "coherent";
+  const std::string name = build + ".scurve_" + detector.name;
+  check(passed_run, name + "_rtl", "top-level run passed (probe sums and decisions bit-exact with the scoreboard)");
+  std::sort(points.begin(), points.end(), [](const Measured &a, const Measured &b) { return a.offset < b.offset; });
+
+  std::printf("  %s %s: offset (%s), RTL, bit-true model, double model, mean error per symbol over %llu symbols\n",
+              build.c_str(), detector.name.c_str(), detector.units.c_str(), (unsigned long long)points[0].length);
+  unsigned mismatches = 0;
+  unsigned nonzero = 0;
+  for (Measured &p : points) {
+    model_point(detector, coherent, ctrl, profile, float_profile, loop, p);
+    mismatches += p.rtl_sum != p.bit_true_sum;
+    nonzero += p.rtl_sum != 0 || p.bit_true_sum != 0 || p.reference != 0.0;
+    std::printf("  %9.4f %12.2f %12.2f %12.2f%s\n", p.offset * detector.scale, p.rtl, p.bit_true, p.reference,
+                p.rtl_sum != p.bit_true_sum ? "  sum differs" : "");
+  }
+  check(mismatches == 0, name + "_sums", std::to_string(mismatches) + " RTL probe sums differ from the bit-true model");
+
+  // the noncoherent build forms no PED error, so its probe adds zeros
+  if (!coherent && detector.select == 1) {
+    check(nonzero == 0, name + "_zero",
+          std::to_string(nonzero) + " of " + std::to_string(points.size()) +
+              " points with a non-zero RTL, bit-true or double sum");
+    return;
+  }
+
+  const Fit rtl = fit(points, detector, &Measured::rtl);
+  const Fit bit_true = fit(points, detector, &Measured::bit_true);
+  const Fit reference = fit(points, detector, &Measured::reference);
+  if (!rtl.ok || !bit_true.ok || !reference.ok) {
+    check(false, name, "no zero crossing with three points around it in one of the curves");
+    return;
+  }
+  const double analytic = loop.number(coherent ? detector.key : detector.noncoherent_key);
+  char detail[400];
+  std::snprintf(detail, sizeof detail,
+                "crossing RTL %+.5f, bit-true %+.5f, double %+.5f %s; slope RTL %.2f, bit-true %.2f, double %.2f per "
+                "%s (loop file %.1f); %d points within %.3f",
+                rtl.crossing, bit_true.crossing, reference.crossing, detector.units.c_str(), rtl.slope, bit_true.slope,
+                reference.slope, detector.unit.c_str(), analytic, rtl.used, detector.half_width);
+  std::printf("  %s\n", detail);
+
+  // the crossing is compared as a fraction of the fitted half width
+  for (const auto &[model_name, model] : {std::pair<const char *, Fit>{"bit_true", bit_true}, {"double", reference}}) {
+    const double crossing = 100.0 * (rtl.crossing - model.crossing) / detector.half_width;
+    const double slope = percent(rtl.slope, model.slope);
+    std::snprintf(detail, sizeof detail, "crossing %+.3f %% of %.3f %s, slope %+.3f %%, limit %.0f %%", crossing,
+                  detector.half_width, detector.units.c_str(), slope, 100.0 * kLimit);
+    check(std::fabs(crossing) <= 100.0 * kLimit && std::fabs(slope) <= 100.0 * kLimit, name + "_" + model_name,
+          detail);
+  }
+}
+
 void compare(const std::string &log_path) {
   const Profile profile = bit_true_profile(cases_dir + "/profile_gmsk.txt");
   const FloatProfile float_profile = load_float_profile(cases_dir + "/profile_gmsk.txt");
@@ -227,55 +289,17 @@ void compare(const std::string &log_path) {
   std::map<std::string, bool> verdict;
   auto measured = read_log(log_path, ctrl, verdict);
 
-  for (const Detector &detector : kDetectors) {
-    const std::string name = "scurve_" + detector.name;
-    auto found = measured.find(detector.name);
-    if (found == measured.end() || found->second.size() < 5) {
-      check(false, name, "fewer than five RTL points in " + log_path);
-      continue;
+  for (const std::string build : kBuilds)
+    for (const Detector &detector : kDetectors) {
+      const std::string name = build + ".scurve_" + detector.name;
+      auto found = measured.find(name);
+      if (found == measured.end() || found->second.size() < 5) {
+        check(false, name, "fewer than five RTL points in " + log_path);
+        continue;
+      }
+      compare_curve(build, detector, found->second, ctrl[name], verdict.count(name) && verdict[name], profile,
+                    float_profile, loop);
     }
-    check(verdict.count(detector.name) && verdict[detector.name], name + "_rtl",
-          "top-level run passed (probe sums and decisions bit-exact with the scoreboard)");
-    std::vector<Measured> &points = found->second;
-    std::sort(points.begin(), points.end(), [](const Measured &a, const Measured &b) { return a.offset < b.offset; });
-
-    std::printf("  %s: offset (%s), RTL, bit-true model, double model, mean error per symbol over %llu symbols\n",
-                detector.name.c_str(), detector.units.c_str(), (unsigned long long)points[0].length);
-    unsigned mismatches = 0;
-    for (Measured &p : points) {
-      model_point(detector, ctrl[detector.name], profile, float_profile, loop, p);
-      mismatches += p.rtl_sum != p.bit_true_sum;
-      std::printf("  %9.4f %12.2f %12.2f %12.2f%s\n", p.offset * detector.scale, p.rtl, p.bit_true, p.reference,
-                  p.rtl_sum != p.bit_true_sum ? "  sum differs" : "");
-    }
-    check(mismatches == 0, name + "_sums", std::to_string(mismatches) + " RTL probe sums differ from the bit-true model");
-
-    const Fit rtl = fit(points, detector, &Measured::rtl);
-    const Fit bit_true = fit(points, detector, &Measured::bit_true);
-    const Fit reference = fit(points, detector, &Measured::reference);
-    if (!rtl.ok || !bit_true.ok || !reference.ok) {
-      check(false, name, "no zero crossing with three points around it in one of the curves");
-      continue;
-    }
-    const double analytic = loop.number(detector.key);
-    char detail[400];
-    std::snprintf(detail, sizeof detail,
-                  "crossing RTL %+.5f, bit-true %+.5f, double %+.5f %s; slope RTL %.2f, bit-true %.2f, double %.2f per "
-                  "%s (loop file %.1f); %d points within %.3f",
-                  rtl.crossing, bit_true.crossing, reference.crossing, detector.units.c_str(), rtl.slope,
-                  bit_true.slope, reference.slope, detector.unit.c_str(), analytic, rtl.used, detector.half_width);
-    std::printf("  %s\n", detail);
-
-    // the crossing is compared as a fraction of the fitted half width
-    for (const auto &[model_name, model] : {std::pair<const char *, Fit>{"bit_true", bit_true}, {"double", reference}}) {
-      const double crossing = 100.0 * (rtl.crossing - model.crossing) / detector.half_width;
-      const double slope = percent(rtl.slope, model.slope);
-      std::snprintf(detail, sizeof detail, "crossing %+.3f %% of %.3f %s, slope %+.3f %%, limit %.0f %%", crossing,
-                    detector.half_width, detector.units.c_str(), slope, 100.0 * kLimit);
-      check(std::fabs(crossing) <= 100.0 * kLimit && std::fabs(slope) <= 100.0 * kLimit,
-            name + "_" + model_name, detail);
-    }
-  }
 }
 
 }  // namespace
