@@ -674,7 +674,8 @@ and because the window sums of the PED and TED errors average out while the
 phase slips, the old monitor declared tracking at a BER near 0.3 in 11 of its
 16 misses in 40 runs. Running the phase loop while the FDD refines removes
 the first cause, and judging lock on ``c_ref`` and ``c_phase`` removes the
-second.
+second. These figures come from tuning runs of the double-precision model
+that are not kept as make targets.
 
 The noncoherent build cannot rely on the FDD once the channel has found the
 frequency. Its word still jitters by about 0.005 cycles per symbol rms at
@@ -684,7 +685,9 @@ only 27 of 100 tuning runs locked. ``e_vq`` holds the residual within about
 0.001 in tracking. It cannot take over in state 3, because it turns over
 near 0.01 cycles per symbol and is slightly negative from 0.05 to 0.3, so a
 channel that entered state 3 with a large residual would drift and never
-leave it (64 of 100 tuning runs locked that way).
+leave it (64 of 100 tuning runs locked that way). The jitter, the residuals
+and both counts are from tuning runs of the double-precision model that are
+not kept as make targets.
 
 In the quaternary modes the FDD's own pattern noise at the acquisition gain
 is far beyond the pull-in of the phase loop (0.092 cycles per symbol rms for
@@ -705,7 +708,8 @@ the acquisition gain, so a locked channel that loses lock through a low
 GMSK loop files use it.
 
 From a carrier offset of a quarter of the symbol rate the FDD word reaches
-its noise floor about 160 symbols after the context starts, so with
+its noise floor about 160 symbols after the context starts (a tuning run of
+the double-precision model that is not kept as a make target), so with
 ``FREQ_SCHEDULE`` zero the window must be at least 160 symbols long for
 state 0 to converge. The loop files use
 256 symbols or more.
@@ -719,7 +723,10 @@ with no false zero, peaks at 0.25 and falls below 0.1 % of its peak at 1.0.
 The pull-in range is therefore set by the time the FDD needs on the flank of
 its S-curve. A GMSK channel at Es/N0 10 dB acquires within 4,000 symbols from
 offsets up to 0.55 times the symbol rate, more slowly up to about 0.8, and
-never from 1.0 or beyond.
+never from 1.0 or beyond. The S-curve and the table come from tuning runs of
+the double-precision model that are not kept as make targets. The pull-in
+check at 0.5 and 1.0 times the symbol rate is repeated by ``make unit-signal``
+(see Measured results).
 
 ==========================  ===============  ==============================
 offset, symbol rate         S-curve / k_p,   locked within 4,000 symbols
@@ -789,7 +796,8 @@ GMSK       noncoherent   256   5e-3, 1e-3  5e-3, 5e-4  none        12,800      w
 
 In the noncoherent build the tracking frequency bandwidth is that of the FDD
 in state 3. The same gain gives the ``e_vq`` loop of states 1 and 2 a
-bandwidth of 4.9e-3 for GMSK, 2.2e-3 for 2RC and 2.2e-4 for 3RC. The
+bandwidth of 4.9e-3 for GMSK, 2.2e-3 for 2RC and 2.2e-4 for 3RC
+(``make coefficients``). The
 false-lock band is ``(327,680, -327,680)`` for coherent 3RC (80 per symbol),
 ``(184,320, -245,760)`` for noncoherent 3RC (45 and -60 per symbol), whose
 monitor uses pulse 1, and ``(71,680, -50,176)`` for noncoherent 2RC (40 and
@@ -812,24 +820,28 @@ locked mean of ``c_ref`` and four tenths of that of ``c_phase`` (1,280 and
 6,040 per symbol closed loop at 10 dB), while a slipping carrier gives about
 -400 and -360. The 2RC thresholds, 75 and 1,200 per symbol, lie between the locked
 values (411 and 2,807 per symbol at 12 dB) and those of a slipping carrier
-(-69 and 383).
+(-69 and 383). These GMSK and 2RC sums come from tuning runs of the
+double-precision model that are not kept as make targets.
 The 3RC settings are explained below. The noncoherent GMSK
 frequency threshold is 50 per symbol against a locked mean of about 1,250,
 because the locked window sums have a heavy lower tail (0.1 % of the windows
 in tracking fall below 144 per symbol) and every false loss sends the
 channel back to state 0. From an offset of the symbol rate none of 20 runs
-reported lock within 20,000 symbols, even with a threshold of zero. The timing
+reported lock within 20,000 symbols, even with a threshold of zero. The
+locked mean, its tail and the 20 runs are from a tuning run of the
+double-precision model that is not kept as a make target. The timing
 thresholds allow a mean timing error of 0.1 symbol, except in noncoherent 2RC
 (0.0043 symbol).
 
 The floor of 3RC is -90 per symbol in both builds (``REF_FLOOR``
 ``0xFFFA6000`` for the window of 4,096 symbols) with ``floor_windows`` 1.
-Noise alone first crosses it at a noise power between those of Es/N0 2 dB
-and 0 dB (see Quaternary 3RC). GMSK and 2RC have no false point that the
-floor could tell apart and leave it off (``0x80000000``, ``floor_windows``
-0). ``loss_windows`` is 2 in coherent 2RC and 1 elsewhere. GMSK and 3RC
-channels in tracking showed few or no false losses, and in noncoherent 2RC a
-run of two windows missed some real losses (see Loss of lock).
+Noise alone first crosses it at a noise power between those of Es/N0 2 dB and
+0 dB (see Quaternary 3RC, ``make signal-lock-rules``). GMSK and 2RC have no
+false point that the floor could tell apart and leave it off (``0x80000000``,
+``floor_windows`` 0). ``loss_windows`` is 2 in coherent 2RC and 1 elsewhere.
+GMSK and 3RC channels in tracking showed few or no false losses
+(``make signal-lock-rules``), and in noncoherent 2RC a run of two windows
+missed some real losses (see Loss of lock, ``make signal-tuning-rules``).
 
 Timing false lock in noncoherent 2RC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -840,7 +852,8 @@ error rate near 0.35, yet ``c_ref`` is higher than at the true zero, and the
 monitor TED on the same pulse is zero there as well, so no lock condition can
 detect it. A channel whose timing starts between about 0.15 and 0.48 symbol
 late settles on it. At Es/N0 20 dB, 56 of 200 runs did so, and 1 of them
-left it within 6,000 symbols. The coherent TED has no such zero.
+left it within 6,000 symbols (a tuning run of the double-precision model that
+is not kept as a make target). The coherent TED has no such zero.
 
 The noncoherent build therefore runs its TED on pulses 0 to 2 (loop file key
 ``ted_mask_nc``), while the monitor stays on pulse 0. Both are zero at the
@@ -852,7 +865,9 @@ about 0.52 symbol early to 0.15 symbol late. The re-seed jump delays the timing 
 symbol, the largest jump allowed, which moves a channel from the false zero
 to about 0.13 symbol early. From the true zero it lands half a symbol early,
 just inside the far end of the same range, so a false alarm costs a pull-in
-and a loss event but not the lock point. The loop file gives the jump for
+and a loss event but not the lock point. The zeros, the monitor sum and the
+pull-in range are from tuning runs of the double-precision model that are not
+kept as make targets. The loop file gives the jump for
 each number of samples per symbol (``reseed_jump_nc_sps4`` and so on).
 
 During a pull-in both detectors see the same timing error, and the monitor
@@ -879,7 +894,9 @@ symbols, so the window cannot be longer than about 1,800 symbols. A re-seed
 from the true zero lands at the edge of the two pull-in ranges, and a quarter
 to a half of such channels settle on the false zero or slip a symbol, so
 every false alarm in tracking is costly. Any jump shorter than half a symbol lands
-inside the range of the false zero.
+inside the range of the false zero. The window sums and failures of this
+paragraph are from tuning runs of the double-precision model that are not
+kept as make targets.
 
 The noncoherent 2RC settings were chosen on seeds 9000 to 9099 and 9120 to
 9999. The check ``lock_point_2rc_nc``
@@ -888,7 +905,7 @@ the carrier exact and the frequency loop off, each with a timing offset
 uniform within half a symbol and a uniform carrier phase. At least 19 runs
 must end within 0.1 symbol of the true lock point with a bit error rate below
 1e-2 over the last 2,000 of 6,000 symbols, and at least one run must
-re-seed.
+re-seed (``make unit-signal``).
 
 Frequency acquisition in noncoherent 2RC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -902,12 +919,14 @@ the rotating carrier. ``c_ref`` then stays at 170 to 250 per symbol, against
 about 360 for a locked channel at Es/N0 10 dB, so no frequency threshold can
 separate the two. With the former settings a channel whose FDD handed
 ``e_vq`` a residual above about 0.01 stayed there and reported tracking at a
-bit error rate near 0.3.
+bit error rate near 0.3. These figures are from tuning runs of the
+double-precision model that are not kept as make targets.
 
 The noncoherent build therefore detects 2RC on all four pulses (loop file
 key ``detect_mask_nc``). The decisions then hold up to a residual of about
 0.005, ``e_vq`` is about ten times larger there, and ``c_ref`` of a rotating
-carrier falls to 60 to 80 per symbol. The frequency threshold of 100 per
+carrier falls to 60 to 80 per symbol (a tuning run of the double-precision
+model that is not kept as a make target). The frequency threshold of 100 per
 symbol keeps a channel in state 3, where the FDD refines the word, until the
 references follow the signal, and it sends a channel whose ``e_vq`` loop
 rests on a residual back to state 0. The FDD bandwidths of 1e-3 and 2e-4
@@ -930,7 +949,9 @@ Quaternary 3RC
 
 The FDD error of 3RC is dominated by its own pattern noise. With the window
 held open in state 0, its word jitters by the following amounts (cycles per
-symbol rms at Es/N0 20 dB, within 10 % of that at 12 dB and without noise).
+symbol rms at Es/N0 20 dB, within 10 % of that at 12 dB and without noise,
+in a tuning run of the double-precision model that is not kept as a make
+target).
 
 ==================  =====  =====  =====  =====  =====  ======
 ``B_nu T_s``        5e-3   1e-3   2e-4   1e-4   5e-5   2e-5
@@ -948,7 +969,9 @@ locked none of 20 runs. With the phase loop and thresholds given here, an
 FDD at ``1e-4``, ``5e-5`` and ``2e-5`` in both states locked 4, 36 and 40 of
 40 runs. From zero offset, timing acquisition bandwidths of ``5e-3``,
 ``1.4e-2`` and ``2e-2`` locked 62, 75 and 77 of 80 runs, and ``3e-2`` let
-some channels report tracking with wrong decisions at 12 dB.
+some channels report tracking with wrong decisions at 12 dB. These runs
+compared settings that the loop file no longer holds, in tuning runs of the
+double-precision model that are not kept as make targets.
 
 A run below counts when the channel is in tracking at the end of six windows
 (24,576 symbols) and its bit error rate since its last lock event is below
@@ -971,13 +994,17 @@ At 10 dB from 1e-3 cycles per symbol, 71 of 80 coherent runs counted.
 Coherent 3RC acquires within six windows from carrier offsets up to 1e-2
 cycles per symbol in at least 9 of 10 runs at 12 and 20 dB, and noncoherent
 3RC up to 3e-3 in at least 3 of 4. Neither has the pull-in range of GMSK.
+The table and these counts are from an earlier tree, and
+``make signal-tuning-3rc`` remeasures them on seeds 9700 to 9779.
 
 The lock statistics separate lock from noise, from a slipping carrier and
 from a timing false lock. Mean window sums per symbol in the coherent build
 with the loop file's pulse selection are the following, and the noncoherent
 ``c_ref`` is within 15 % of them. The standard deviation over a window is
 12 to 13 for ``c_ref`` and 80 to 100 for ``c_phase`` in lock, and about a
-quarter of the magnitude of ``c_ref`` on noise.
+quarter of the magnitude of ``c_ref`` on noise. The table and these
+deviations are from tuning runs of the double-precision model that are not
+kept as make targets.
 
 ==========================================  ====================  ====================
 channel                                     ``c_ref``             ``c_phase``
@@ -992,13 +1019,15 @@ timing false lock, 12 dB                    -140 to 75            about 7,900
 
 The frequency threshold is 8 per symbol in the coherent build and 2 in the
 noncoherent build, whose locked ``c_ref`` has a heavier lower tail (windows
-down to 4.8 per symbol at 10 dB). The phase threshold is 9,500 per symbol.
+down to 4.8 per symbol at 10 dB, in a tuning run of the double-precision model
+that is not kept as a make target). The phase threshold is 9,500 per symbol.
 Because ``c_ref`` has a negative mean on noise of any power, a noise-only
-channel does not become frequency good in two windows running,
-and ``c_phase`` of noise stays below its threshold up to a noise power of
-about twice the signal power (-3 dB). No noise-only run of 200,000 symbols
-reached tracking (5 coherent and 10 noncoherent runs at each of the powers
-of 0, 10, 12 and 20 dB).
+channel does not become frequency good in two windows running, and ``c_phase``
+of noise stays below its threshold up to a noise power of about twice the
+signal power (-3 dB, in a tuning run of the double-precision model that is not
+kept as a make target). No noise-only run of 200,000 symbols reached tracking
+(5 coherent and 10 noncoherent runs at each of the powers of 0, 10, 12 and 20
+dB, ``make signal-tuning-3rc``).
 
 The top-level BER test runs the TED on pulses 0 to 2, whose zero lies away
 from that of the pulse-1 monitor, so a locked channel there has a monitor
@@ -1027,17 +1056,19 @@ noncoherent runs at each point reported 2 losses in 7,126 windows, both at
 (36,000 symbols) never reported tracking. The TED sum of a locked channel
 stayed below 51 per symbol against a timing threshold of 2,939. Under the
 conditions of the false-lock target, 197 of 200 runs locked correctly with a
-false-lock threshold of either 150,000 or 327,680.
+false-lock threshold of either 150,000 or 327,680. The figures of this
+paragraph are from tuning runs of the double-precision model that are not
+kept as make targets.
 
 The floor ends the waits of those false locks. Under the conditions of the
 false-lock target, a floor of -90 per symbol over one window raised the
 noncoherent build from 151 to 157 of 160 tuning runs and left the coherent
-build at 159, with 42 and 3 floor re-seeds. Floors of -80 and -100 per
-symbol gave 157 and 156 noncoherent runs, and a run of two windows at -80
-or -90 gave 153 and 152. The runs that locked correctly had state-3 windows
-down to -126 per symbol, in the runs examined during a timing pull-in or at
-a false point that the channel later left by itself, where a re-seed costs
-no more than a pull-in.
+build at 159, with 42 and 3 floor re-seeds. Floors of -80 and -100 per symbol
+gave 157 and 156 noncoherent runs, and a run of two windows at -80 or -90 gave
+153 and 152 (``make signal-tuning-rules``). The runs that locked correctly had
+state-3 windows down to -126 per symbol, in the runs examined during a timing
+pull-in or at a false point that the channel later left by itself, where a
+re-seed costs no more than a pull-in.
 
 The floor lies below the other channels of the table at the input level
 that the loop files assume. A carrier slipping by 3e-2 or 0.1 cycles per
@@ -1069,7 +1100,9 @@ channel stays in state 3, and no run reported a lock event.
 The floor and loss figures of this section and of Loss of lock were
 measured by ``make signal-lock-rules`` on seeds 9320 to 9479 (false-lock
 conditions), 9520 to 9523 (noise only), 9700 to 9779 (acquisition) and 9800
-to 9839 (tracking). With the floor, ``make target-false-lock`` locks 20 of
+to 9839 (tracking), and the other floors and floor runs by
+``make signal-tuning-rules`` on seeds 9320 to 9479. With the floor,
+``make target-false-lock`` locks 20 of
 20 coherent runs as before and 19 of 20 noncoherent runs (9117 late),
 against 18 of 20 with the floor off (9105 not locked, 9117 late).
 
@@ -1087,7 +1120,8 @@ with a random sign, a timing offset uniform within half a symbol and a
 uniform carrier phase, at 4 samples per symbol, and reaches lock when its
 first lock event comes by job 4,000 and its decisions are right as the lock
 definition states. Lock times are the jobs of the first lock event. The
-double-precision model gave the following, with the loop files' settings.
+double-precision model gave the following, with the loop files' settings (a
+tuning run of the double-precision model that is not kept as a make target).
 
 ================  =========  =====================================  ==================
 mode, build       locked by  lock event, min, median, 90th          locked by 20,000
@@ -1127,8 +1161,9 @@ are the following.
   window, schedule, thresholds and bandwidths found none above 78 % on the
   tuning seeds.
 
-The settings were tuned on seeds 9000 to 9999, measured on 4001 to 4040,
-and the runs of this section are tuning runs that no make target repeats.
+The settings were tuned on seeds 9000 to 9999 and measured on 4001 to
+4040. The table and the figures of the causes are from tuning runs of the
+double-precision model that are not kept as make targets.
 The same conditions are measured on the RTL by
 ``make target-acquisition-quaternary``, whose results are in the README.
 
@@ -1141,8 +1176,10 @@ The first twelve rows were measured by ``make unit-signal`` (checks
 ``acquire_3rc_nc``, ``noise_3rc``, ``noise_3rc_nc``, ``hold_3rc``,
 ``hold_3rc_nc`` and ``hold_2rc``). The first eleven are the same with the
 floor and loss runs of the loop files as with both rules off. With
-``B = 1`` the channels of ``hold_2rc`` reported 12 losses in 596 windows. The other rows are tuning runs in the
-double-precision model that no make target repeats.
+``B = 1`` the channels of ``hold_2rc`` reported 12 losses in 596 windows (a
+tuning run of the double-precision model that is not kept as a make target).
+The other rows are from tuning runs of the double-precision model that are
+not kept as make targets.
 
 =============================================  ==================  ===========
 run                                            result              seeds
@@ -1207,7 +1244,8 @@ the same at Es/N0 12 dB                        none of 40 hangs    9960 to
 
 Of the 25 noncoherent tuning misses, 17 locked in time and then reported one
 loss of lock while the frequency was still right (in the runs examined, on a
-window with a low ``c_ref``), 7 locked late and 1 never locked.
+window with a low ``c_ref``), 7 locked late and 1 never locked (a tuning run
+of the double-precision model that is not kept as a make target).
 
 The 2RC coherent misses locked late (11) or not within 6,000 symbols (9).
 On seeds 9120 to 9239 the loop file's settings locked 59 of 120 runs. Windows
@@ -1220,28 +1258,34 @@ settings were kept. At Es/N0 10 dB noncoherent 2RC
 decides at a bit error rate of about 1.4e-2 at its true lock point, above
 the 1e-2 of the lock definition, so its acquisition rows are given at 12 and
 20 dB. With a limit of 3e-2 instead, 36 of 40 runs at 10 dB locked from a
-quarter of the symbol rate (seeds 9120 to 9159).
+quarter of the symbol rate (seeds 9120 to 9159). The figures of this
+paragraph are from tuning runs of the double-precision model that are not
+kept as make targets.
 
 Loss of lock
 ~~~~~~~~~~~~
 
 A loss that persists is reported within ``(B + 1) W + 9`` jobs. The GMSK
-figures of this section were measured with ``B = 1``, which the GMSK loop
-file keeps. In GMSK tracking
-at Es/N0 10 dB a frequency step of 0.004 to 1.0 cycles per symbol was
-reported within that bound in every run (20 runs at each of 0.004, 0.005,
-0.01, 0.02, 0.05, 0.15, 0.25, 0.3, 0.4, 0.45, 0.75 and 1.0), except
-at 0.5, where a binary signal with ``h = 1/2`` shifted by half the symbol
-rate resembles itself (8 of 20). Steps of 0.002 or less are taken up by the
-second-order phase loop without a loss, and a step of 0.003 was reported in
-8 of 20 runs. A phase step is reported only near 90 degrees, the point
-between the two phases that the GMSK trellis cannot tell apart (19 of 20 runs
-at 90, 15 of 20 at 80 and 100, 4 and 5 of 20 at 70 and 110, at most 2 of 20
-from 50 to 130, none at 30, 40 or from 140 to 180). Other phase steps are taken up by the phase loop within a window,
-so no phase step is reported in every run. These phase-step figures are of
-the coherent build. The noncoherent build has no carrier phase to lose. Its
-per-state references take up a phase step within about eight symbols, so a
-phase step is never reported as a loss there and its decisions stay right.
+figures of this section were measured with ``B = 1``, which the GMSK loop file
+keeps. In GMSK tracking at Es/N0 10 dB a frequency step of 0.004 to 1.0 cycles
+per symbol was reported within that bound in every run (20 runs at each of
+0.004, 0.005, 0.01, 0.02, 0.05, 0.15, 0.25, 0.3, 0.4, 0.45, 0.75 and 1.0),
+except at 0.5, where a binary signal with ``h = 1/2`` shifted by half the
+symbol rate resembles itself (8 of 20). Steps of 0.002 or less are taken up by
+the second-order phase loop without a loss, and a step of 0.003 was reported
+in 8 of 20 runs. These frequency-step figures are from an earlier tree, and
+``make signal-tuning-steps`` remeasures them on seeds 9800 to 9819. A phase
+step is reported only near 90 degrees, the point between the two phases that
+the GMSK trellis cannot tell apart (19 of 20 runs at 90, 15 of 20 at 80 and
+100, 4 and 5 of 20 at 70 and 110, at most 2 of 20 from 50 to 130, none at 30,
+40 or from 140 to 180, in a tuning run of the double-precision model that is
+not kept as a make target). Other phase steps are taken up by the phase loop
+within a window, so no phase step is reported in every run. These phase-step
+figures are of the coherent build. The noncoherent build has no carrier phase
+to lose. Its per-state references take up a phase step within about eight
+symbols (a tuning run of the double-precision model that is not kept as a make
+target), so a phase step is never reported as a loss there and its decisions
+stay right.
 
 A locked channel whose sums leave their range in a rare window keeps
 tracking when ``B`` is 2. The following channels acquired with the loop
@@ -1265,20 +1309,21 @@ GMSK noncoherent   1    1 in 5,356    1 in 5,356    1 in 5,374    1 in 5,374
 
 A loss in 2RC does not make every window bad, so it can take longer than
 ``(B + 1) W + 9`` jobs. After a frequency step of 0.1 cycles per symbol in
-tracking at 10 dB, some windows stay frequency good and timing good. In
-the coherent build the step was reported in 40 of 40 runs, 31 of them
-within ``3 W + 9`` (777 jobs) and all within 1,352 jobs. With ``B = 1`` the
-27 runs that were in tracking at the step reported it, 23 of them within
-``2 W + 9`` and all within 584 jobs. In the noncoherent build, whose
-``c_ref`` can stay above the frequency threshold while the carrier slips
-(see Frequency acquisition in noncoherent 2RC), 37 of 39 runs reported the
-step, 26 of them within ``3 W + 9`` (5,385 jobs) and all within 10,056
-jobs, and the other two stayed in tracking to the end of the run, about
-12,000 symbols after the step, because their windows alternated between bad
-and good. With ``B = 1`` all 39 reported it, 32 within ``2 W + 9`` and all
-within 6,472 jobs, so noncoherent 2RC keeps ``B = 1``. With ``B = 2`` its
-false losses at 10 and 12 dB fell to none in 611 and 637 windows. The runs used seeds 9800 to 9839,
-and ``make signal-lock-rules`` repeats them.
+tracking at 10 dB, some windows stay frequency good and timing good. In the
+coherent build the step was reported in 40 of 40 runs, 31 of them within
+``3 W + 9`` (777 jobs) and all within 1,352 jobs. With ``B = 1`` the 27 runs
+that were in tracking at the step reported it, 23 of them within ``2 W + 9``
+and all within 584 jobs. In the noncoherent build, whose ``c_ref`` can stay
+above the frequency threshold while the carrier slips (see Frequency
+acquisition in noncoherent 2RC), 37 of 39 runs reported the step, 26 of them
+within ``3 W + 9`` (5,385 jobs) and all within 10,056 jobs, and the other two
+stayed in tracking to the end of the run, about 12,000 symbols after the step,
+because their windows alternated between bad and good. With ``B = 1`` all 39
+reported it, 32 within ``2 W + 9`` and all within 6,472 jobs, so noncoherent
+2RC keeps ``B = 1``. With ``B = 2`` its false losses at 10 and 12 dB fell to
+none in 611 and 637 windows. The runs used seeds 9800 to 9839.
+``make signal-lock-rules`` repeats them, and ``make signal-tuning-rules``
+repeats the noncoherent runs with ``B = 2``.
 
 Noncoherent build
 -----------------
