@@ -73,14 +73,15 @@ signal-lock-rules: $(LOCK_RULES)
 
 GMSK_STEPS := 0.001 0.002 0.003 0.004 0.005 0.01 0.02 0.05 0.15 0.25 0.3 0.4 0.45 0.5 0.75 1.0
 
-# carrier frequency steps in coherent GMSK tracking at 10 dB, 20 runs at each step
+# carrier frequency steps in coherent GMSK tracking at 10 dB, 20 runs at each step, about 2 minutes
 signal-tuning-steps: $(LOCK_RULES)
 	for step in $(GMSK_STEPS); do \
 		$(LOCK_RULES) hold $(LOCK_RULES_CASES) --mode gmsk --esn0 10 --seeds 9800 --count 20 --step $$step --verbose \
 			| $(call STEP_COUNT,gmsk step $$step) || exit 1; \
 	done
 
-# other floors and floor runs under the false-lock conditions, and noncoherent 2RC with a loss run of two
+# Other floors and floor runs under the false-lock conditions, and noncoherent 2RC with a loss run of
+# two windows. About 6 minutes.
 signal-tuning-rules: $(LOCK_RULES)
 	for floor in "--floor -80" "--floor -100" "--floor -80 --floor-windows 2" "--floor -90 --floor-windows 2"; do \
 		$(LOCK_RULES) falselock $(LOCK_RULES_CASES) --noncoherent $$floor --seeds 9320 --count 160 || exit 1; \
@@ -92,7 +93,8 @@ signal-tuning-rules: $(LOCK_RULES)
 	$(LOCK_RULES) hold $(LOCK_RULES_CASES) --mode 2rc_h14 --noncoherent --loss-windows 2 --esn0 10 --seeds 9800 \
 		--count 40 --step 0.1 --verbose | $(call STEP_COUNT,2rc_h14 noncoherent step 0.1)
 
-# 3RC acquisition from a carrier offset in both builds, and noise-only runs that must never lock
+# 3RC acquisition from a carrier offset in both builds, and noise-only runs that must never lock. About
+# 11 minutes.
 signal-tuning-3rc: $(LOCK_RULES)
 	for build in "" --noncoherent; do for esn0 in 20 12; do for offset in 0 1e-3 3e-3 1e-2 2e-2 3e-2; do \
 		$(LOCK_RULES) acquire $(LOCK_RULES_CASES) $$build --esn0 $$esn0 --step $$offset --seeds 9700 \
