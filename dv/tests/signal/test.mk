@@ -49,7 +49,7 @@ STEP_COUNT = awk -v label="$(1)" \
 		printf "%s: %d of %d runs in tracking at the step reported within %d jobs\n", label, within, runs, bound }'
 
 signal-lock-rules: $(LOCK_RULES)
-	for rules in --before ""; do \
+	set -o pipefail; for rules in --before ""; do \
 		for build in "" --noncoherent; do \
 			$(LOCK_RULES) falselock $(LOCK_RULES_CASES) $$build $$rules --seeds 9320 --count 160 || exit 1; \
 			$(LOCK_RULES) noise $(LOCK_RULES_CASES) $$build $$rules --seeds 9520 --count 4 --symbols 200000 \
@@ -75,7 +75,7 @@ GMSK_STEPS := 0.001 0.002 0.003 0.004 0.005 0.01 0.02 0.05 0.15 0.25 0.3 0.4 0.4
 
 # carrier frequency steps in coherent GMSK tracking at 10 dB, 20 runs at each step, about 2 minutes
 signal-tuning-steps: $(LOCK_RULES)
-	for step in $(GMSK_STEPS); do \
+	set -o pipefail; for step in $(GMSK_STEPS); do \
 		$(LOCK_RULES) hold $(LOCK_RULES_CASES) --mode gmsk --esn0 10 --seeds 9800 --count 20 --step $$step --verbose \
 			| $(call STEP_COUNT,gmsk step $$step) || exit 1; \
 	done
@@ -90,8 +90,8 @@ signal-tuning-rules: $(LOCK_RULES)
 		$(LOCK_RULES) hold $(LOCK_RULES_CASES) --mode 2rc_h14 --noncoherent --loss-windows 2 --esn0 $$esn0 \
 			--seeds 9800 --count 40 || exit 1; \
 	done
-	$(LOCK_RULES) hold $(LOCK_RULES_CASES) --mode 2rc_h14 --noncoherent --loss-windows 2 --esn0 10 --seeds 9800 \
-		--count 40 --step 0.1 --verbose | $(call STEP_COUNT,2rc_h14 noncoherent step 0.1)
+	set -o pipefail; $(LOCK_RULES) hold $(LOCK_RULES_CASES) --mode 2rc_h14 --noncoherent --loss-windows 2 --esn0 10 \
+		--seeds 9800 --count 40 --step 0.1 --verbose | $(call STEP_COUNT,2rc_h14 noncoherent step 0.1)
 
 # 3RC acquisition from a carrier offset in both builds, and noise-only runs that must never lock. About
 # 11 minutes.

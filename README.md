@@ -68,7 +68,7 @@ correlation of the monitor reference after that.
 | `make lint elab test formal mutants coverage` | the per-landing checks (`.ci/run` runs them in three steps, the top-level harnesses first and the planted faults last, and prints the CPU total of its recipes) |
 | `make test-top` | the top-level tests of both builds (`TOP_TB_GROUPS` selects test groups) |
 | `make target-acquisition target-false-lock-rtl target-detection-loss target-scurves target-false-lock` | the measured targets, also run by `make test` |
-| `make target-acquisition-quaternary`, `make quaternary-draws`, `make formal-viterbi-16` | figure runs outside the per-landing run: quaternary acquisition from a quarter of the symbol rate (40 runs per mode and build), the quaternary BER tests on three fresh test seeds, and the metric-spread lemmas at 16 states |
+| `make target-acquisition-quaternary`, `make quaternary-draws`, `make formal-viterbi-16`, `make signal-refine-stays`, `make signal-lock-rules`, `make signal-tuning-steps`, `make signal-tuning-rules`, `make signal-tuning-3rc` | figure runs outside the per-landing run: quaternary acquisition from a quarter of the symbol rate (40 runs per mode and build), the quaternary BER tests on three fresh test seeds, the metric-spread lemmas at 16 states, and the double-precision model on tuning seeds (stays in states 3 and 1, floor and loss runs, GMSK frequency steps, the other floors and loss runs, and 3RC acquisition from a carrier offset) |
 | `make coefficients` | regenerates the profile and loop files in `dv/tests/cases` |
 | `make synth` | full-size synthesis and timing on ASAP7 (`BUILD=noncoherent` for the other build, `make synth-unit UNIT=name` for one unit) |
 | `make pnr`, `make pnr-report` | the OpenROAD flow block by block from `syn/config.mk` and `syn/constraints.sdc`, and its report |
@@ -90,7 +90,7 @@ been measured, and checks that fail, are listed under known issues.
 | acquisition and lock at the top level, both builds | `acquire_12db`, `acquire_8db`, four noise-only GMSK channels of 50,000 jobs each (200,000 in all) that never reach tracking and re-seed at most once per W + 9 jobs, twelve noise-only 3RC channels for 200,000 symbols each in four segments that never reach tracking, a frequency step and a coherent phase step reported as loss within 2 W + 9 jobs and re-acquired, acquisition from 0.5 times the symbol rate and no lock from 1.0, all passing with neighbours bit-exact | `make test-top` |
 | quaternary acquisition, 20 runs from 1e-3 cycles per symbol at 20 dB (double-precision model) | coherent 3RC 19 of 20 (19 required), noncoherent 3RC 18 of 20 (17 required), noncoherent 2RC 20 of 20 (19 required); noise-only 3RC never reaches tracking in either build | `make unit-signal` |
 | detection loss at BER 1e-4 (GMSK, two pulses, B_tau T_s = 1e-3, B_theta T_s = 1e-2) | 0.000 dB: Es/N0 9.305 dB for the RTL's bit-true model and for the double-precision model; an RTL segment of 143,264 symbols matches the bit-true model word for word (limit 0.3 dB) | `make target-detection-loss` |
-| open-loop S-curves on the RTL through the probe | TED, PED and FDD probe sums identical to the bit-true model, slopes and crossings within 0.005 % of the double-precision model (limit 5 %) | `make target-scurves` |
+| open-loop S-curves on the RTL through the probe, GMSK | coherent TED, PED, FDD and monitor TED, noncoherent TED, FDD and monitor TED: probe sums identical to the bit-true model, zero crossings within 0.91 % of the half-width and slopes within 1.87 % of the double-precision model (limit 5 %), the worst the noncoherent monitor TED and every other within 0.04 %. The noncoherent PED probe reads zero, as specified | `make target-scurves` |
 | false lock, quaternary 3RC, B_tau T_s = 5e-3, Es/N0 12 dB (19 of 20 required in each build) | bit-true model and RTL, every run bit-exact: 20 of 20 in the coherent build and 19 of 20 in the noncoherent build (9117 late, locked by symbol 32,808 after two floor re-seeds). Without the floor the noncoherent build gave 18 of 20 (9105 not locked, 9117 late) | `make target-false-lock`, `make target-false-lock-rtl` |
 | loss of lock after a run of bad windows, quaternary BER runs (test seed 1) | coherent 2RC at 10 dB with a run of two windows: one lock and no loss on each of six channels, all tracking at the end (with one window: 2 to 6 locks and 2 to 5 losses per channel, and channel 5 outside tracking at the end); at 12 dB one lock and no loss each (before, 1 to 3 locks). 3RC and noncoherent 2RC, which keep a run of one window, unchanged. Double-precision model on tuning seeds: coherent 2RC false losses in tracking from 106 in 3,491 windows to 4 in 4,860 at 10 dB | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`), `make signal-lock-rules` |
 | quaternary BER against the double-precision model on the same input, 10 and 12 dB, every channel counted | coherent 2RC 1.038e-2 and 1.479e-3 (1.043e-2 and 1.459e-3 with a loss run of one window); coherent 3RC 5.05e-3 and 9.41e-4 (5.06e-3 and 9.26e-4); noncoherent 2RC 1.375e-2 and 2.10e-3 (1.390e-2 and 2.15e-3); noncoherent 3RC 6.28e-3 and 1.04e-3 (6.36e-3 and 9.96e-4); every channel bit-exact | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`) |
@@ -225,8 +225,8 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | issue | reason |
 |---|---|
 | Quaternary lock at 10 dB fails on two fresh draws in noncoherent 3RC (`make quaternary-draws`, 10 of 12 runs pass on the present RTL, 11 min 58 s of wall time) | Every channel of every run is bit-exact against the bit-true model, and every coherent and noncoherent 2RC run passes (coherent 2RC decides at a bit error rate of 1.07e-2 to 1.13e-2 at 10 dB, near the limit of the lock definition). In seed 2 the timing of stream 73002 settles at a false point about 1.4 samples from the true one. In some windows its reference sum lies just above the floor and its monitor sum inside the band, and each re-seed of one sample leaves it on the side of the false point, so only the fifth re-seed, at job 32,812, reaches the true point and the channel ends in state 3. The double-precision model leaves after its first re-seed and locks at job 16,401. In seed 3 the RTL and the bit-true model pull stream 73001 to a false point, and it locks one symbol over at job 20,506 after two re-seeds, while the double-precision model locks at job 12,296. The test counts errors from symbol 3,000, so each late lock exceeds its 5 % limit. Before the floor and loss runs 9 of 12 passed |
-| Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol (coherent) and 3e-3 (noncoherent). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
-| A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (one tuning run) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
+| Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, (a tuning run of the double-precision model that is not kept as a make target), against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol in the coherent build and 3e-3 in the noncoherent build, figures of an earlier tree that `make signal-tuning-3rc` remeasures (on the present tree coherent 3RC acquires from 1e-2 in 69 of 80 runs at 20 dB and 67 of 80 at 12 dB). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
+| A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (a tuning run of the double-precision model that is not kept as a make target) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
 | Layout passes for 9 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_lock_monitor_reduced`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, `pg_bmu_reduced` on the RTL before the floor and loss fields, which it leaves unused, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. `pg_sample_fifo` routes with no DRC violation in its first attempt but misses BC hold by 14.1 ps from its write-data inputs to the RAM macros, and its second attempt with hold repaired after global routing was not run to the end. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the six reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
