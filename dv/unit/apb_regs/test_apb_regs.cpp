@@ -1040,6 +1040,56 @@ void test_refusals(Bench& b) {
   result("admission refusals");
 }
 
+// The filter bank gives outputs for at most three early/late pulses, which the TED mask, the FDD
+// pulse and the monitor pulse share. Each refused set here has four distinct pulses only because of
+// one pulse outside the TED mask, and each admitted set has exactly three.
+struct PulseSet {
+  uint32_t ted;
+  uint32_t fdd;
+  uint32_t monitor;
+  uint32_t reason;
+  const char* name;
+};
+
+void test_early_late_pulses(Bench& b) {
+  b.power_on();
+  b.traffic[0] = true;
+  const PulseSet sets[] = {
+      {0x3, 2, 3, PG_REASON_EARLY_LATE, "TED 0 and 1, FDD 2, monitor 3"},
+      {0x3, 2, 2, PG_REASON_NONE, "TED 0 and 1, FDD and monitor 2"},
+      {0x7, 1, 3, PG_REASON_EARLY_LATE, "monitor 3 outside TED 0 to 2 and FDD 1"},
+      {0x7, 1, 2, PG_REASON_NONE, "monitor 2 inside TED 0 to 2"},
+      {0xE, 2, 0, PG_REASON_EARLY_LATE, "monitor 0 outside TED 1 to 3"},
+      {0x1, 2, 3, PG_REASON_NONE, "TED 0, FDD 2, monitor 3"},
+      {0x7, 3, 1, PG_REASON_EARLY_LATE, "FDD 3 outside TED 0 to 2 and monitor 1"},
+      {0x3, 2, 1, PG_REASON_NONE, "TED 0 and 1, FDD 2, monitor 1"},
+      {0xE, 0, 3, PG_REASON_EARLY_LATE, "FDD 0 outside TED 1 to 3"},
+      {0xE, 1, 3, PG_REASON_NONE, "FDD 1 inside TED 1 to 3"},
+      {0x3, 3, 2, PG_REASON_EARLY_LATE, "TED 0 and 1, FDD 3, monitor 2"},
+      {0x6, 3, 2, PG_REASON_NONE, "TED 1 and 2, FDD 3, monitor 2"},
+  };
+  set_valid_config(b, 0, 1000, 0x4000, 0);
+  for (const PulseSet& set : sets) {
+    // detection and PED masks are not early/late pulses
+    b.write_config(0, 0, ctrl(true, 0, 0xF, set.ted, 0xF, set.fdd, set.monitor));
+    if (set.reason != PG_REASON_NONE) {
+      expect_refusal(b, 0, set.reason);
+      result(std::string("refused: ") + set.name);
+      continue;
+    }
+    expect_eq(b.admit(0).reason, PG_REASON_NONE, std::string("model admits ") + set.name);
+    b.commit_and_wait(0);
+    expect_eq(b.read(PG_CHANNEL_ADDR(0) + PG_CH_EVENT) & (PG_EVENT_COMMIT_APPLIED | PG_EVENT_COMMIT_REFUSED),
+              PG_EVENT_COMMIT_APPLIED, "commit applied");
+    expect_eq(b.read(PG_CHANNEL_ADDR(0) + PG_CH_ACTIVE_CTRL), b.model[0].shadow[0], "ACTIVE_CTRL after the commit");
+    b.check_channel(0);
+    b.check_struct(0);
+    b.write(PG_CHANNEL_ADDR(0) + PG_CH_EVENT, 0xFF);
+    b.model[0].event = 0;
+    result(std::string("admitted: ") + set.name);
+  }
+}
+
 void test_reset_collision(Bench& b) {
   b.power_on();
   for (int c = 0; c < kChannels; ++c) b.traffic[c] = true;
@@ -1381,6 +1431,7 @@ int main(int argc, char** argv) {
   test_refine_windows(bench);
   test_lock_rule_registers(bench);
   test_refusals(bench);
+  test_early_late_pulses(bench);
   test_reset_collision(bench);
   test_reset_boundary(bench);
   test_counters_events(bench);
