@@ -242,16 +242,23 @@ void test_noise_only_3rc(Bench &bench) {
 // a frequency step in tracking, and a phase step in the coherent build, is reported as a loss within
 // (B + 1) W + 9 jobs, with the loss run B of the loop file, and the channel locks again with right
 // decisions, while the noncoherent build takes up a phase step without a loss
+//
+// At the step a tracking neighbour takes a commit of a crossed false-lock band with a re-seed run of
+// R = 3, so every timing-good window from the commit on shows false lock. Its re-seed from tracking
+// must come after R windows and within (R + 1) W + 9 jobs of the commit.
+constexpr unsigned kNeighbours[] = {1, 2, 3};
+constexpr uint32_t kFalseLockRun = 3;
+
 void test_step(Bench &bench, bool frequency) {
   const Setup s = setup(bench);
   const unsigned subject = 0;
   const bool expect_loss = frequency || coherent_build;
-  start_neighbours(bench, s.config, {1, 2, 3}, 720);
+  start_neighbours(bench, s.config, {std::begin(kNeighbours), std::end(kNeighbours)}, 720);
   auto source = carrier(4301, 10.0, 0.25);
-  EventWatch watch(bench, kEventLock | kEventLoss);
+  EventWatch watch(bench, kEventLock | kEventLoss | kEventFalseLock);
   start_channel(bench, subject, s.config, source);
 
-  char text[200];
+  char text[240];
   const unsigned run = loss_run_length(s.config);
   std::snprintf(text, sizeof text, "checks that the step is reported as a loss within (B + 1) W + 9 jobs (B = %u, W = %u) "
                 "and the channel locks again", run, s.window);
@@ -263,6 +270,18 @@ void test_step(Bench &bench, bool frequency) {
   }
   watch.run(2 * s.window * kSymbolCycles);
   if (lock_state(bench, subject) != 2) bench.error("channel 0 left tracking before the step");
+
+  // crossed band on the first neighbour in tracking
+  pg::Config banded = s.config;
+  banded.reg[pg::REG_FALSE_HIGH] = 0x80000000u;
+  banded.reg[pg::REG_FALSE_LOW] = 0x7FFFFFFFu;
+  banded.reg[pg::REG_LOCK_WINDOW] = (banded.reg[pg::REG_LOCK_WINDOW] & ~(3u << 16)) | (kFalseLockRun << 16);
+  unsigned neighbour = 0;
+  for (unsigned c : kNeighbours)
+    if (!neighbour && lock_state(bench, c) == 2) neighbour = c;
+  CommitResult band_commit;
+  if (neighbour) band_commit = bench.commit(neighbour, banded);
+  if (!neighbour || !band_commit.applied) bench.error("no neighbour in tracking took the band commit");
 
   // the first job that can see the step is at or after sample / 4 - 2
   const uint64_t sample = source->produced();
@@ -284,6 +303,21 @@ void test_step(Bench &bench, bool frequency) {
   const uint32_t losses = read(bench, subject, kRegLossCount);
   const unsigned state = lock_state(bench, subject);
   check_all(bench, 400000);
+
+  // the first re-seed after the band commit, serviced with the loss event of tracking
+  const uint32_t band_job = band_commit.commit_job;
+  const int64_t reseed_job = neighbour ? event_job(watch, neighbour, kEventFalseLock, band_job) : -1;
+  const int64_t first_loss = neighbour ? event_job(watch, neighbour, kEventLoss, band_job) : -1;
+  const int64_t earliest = int64_t(band_job) + int64_t(kFalseLockRun * s.window);
+  const int64_t latest = int64_t(band_job) + int64_t((kFalseLockRun + 1) * s.window + 9);
+  std::snprintf(text, sizeof text,
+                "neighbour %u: band commit at job %u with R = %u, false lock reported by job %" PRId64
+                " (limits %" PRId64 " to %" PRId64 "), first loss event by job %" PRId64,
+                neighbour, band_job, kFalseLockRun, reseed_job, earliest, latest, first_loss);
+  bench.note(text);
+  if (reseed_job < 0 || reseed_job > latest) bench.error("false lock in tracking not reported within (R + 1) W + 9 jobs");
+  if (reseed_job >= 0 && reseed_job < earliest) bench.error("false lock in tracking reported before R windows");
+  if (first_loss != reseed_job) bench.error("the neighbour's first loss event after the band commit is not its re-seed");
 
   const int64_t from = expect_loss ? relock : step_job;
   const DecisionErrors after = decision_errors(bench, subject, *source, size_t(std::max<int64_t>(from, 0)));
