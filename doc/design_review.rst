@@ -1,22 +1,24 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and worked concrete cases through it. A second reading of the plan added
-cases 12 to 14. The redesign of acquisition and lock detection was reviewed
-the same way before its RTL was written, which added cases 15 to 22. A
-review of the RTL found the control faults in cases 23 to 28. The signed
-false-lock band, the tracking re-seed run and the frequency gain schedule
-were reviewed before their RTL, which added cases 29 to 46. Cases 47 and 48 were worked through the
-rules and showed no fault, and are kept with the tests that cover them. The
-refinement limit was reviewed before its RTL, which added cases 49 to 55.
-The floor run and the loss run were reviewed before their RTL, which added
-cases 56 to 62. Cases 63 to 66 were worked through those rules and showed
-no fault, except that the tuning runs then found the slow 2RC loss of case
-64. Each row
-gives the failing case, its severity, the fix now in the specification, and
-the test or run that covers it. The status of each
-covering test in the current tree is listed in the README.
+The plan was reviewed before design work, without knowledge of its
+reasoning, by working concrete cases through it. A second reading of the
+plan added cases 12 to 14. The redesign of acquisition and lock detection
+was reviewed the same way before its RTL was written, which added cases 15
+to 22. A review of the RTL found the control faults in cases 23 to 28. The
+signed false-lock band, the tracking re-seed run and the frequency gain
+schedule were reviewed before their RTL, which added cases 29 to 46. Cases
+47 and 48 were worked through the rules and showed no fault, and are kept
+with the tests that cover them. The refinement limit was reviewed before its
+RTL, which added cases 49 to 55. The floor run and the loss run were
+reviewed before their RTL, which added cases 56 to 62. Cases 63 to 66 were
+worked through those rules and showed no fault, except that the tuning runs
+then found the slow 2RC loss of case 64.
+
+Each row gives the failing case, its severity, the fix now in the
+specification, and the test or run that covers it. Every covering test named
+in the table runs in the per-landing run unless its row says otherwise. Where
+no test covers a case or part of one, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +45,10 @@ covering test in the current tree is listed in the README.
      - medium
      - Job n forms the FDD error of symbol n - 5 from fresh outputs and the
        stored mid and late outputs of symbol n - 6.
-     - ``unit-loops`` (bit-exact errors), ``test-top`` (bit-exact loops)
+     - ``unit-mf-bank`` (the stored outputs of symbol n - 6),
+       ``unit-loops`` (bit-exact errors), ``test-top`` (bit-exact loops) and
+       ``scurve_fdd`` (FDD probe sums at 16 frequency offsets against the
+       bit-true model)
    * - 3
      - The noncoherent TED at depth one needs the phase reference of a start
        state that the next ACS has overwritten.
@@ -58,9 +63,15 @@ covering test in the current tree is listed in the README.
      - high
      - The FDD acquires first and is held once frequency lock is declared.
        The noncoherent build keeps the FDD tracking.
-     - ``unit-loops`` (frequency loop held in lock states 1 and 2),
-       ``unit-signal`` acquisition from a quarter-symbol-rate offset, which
+     - ``unit-loops`` (frequency loop held in lock states 1 and 2) and
+       ``target-acquisition`` (GMSK from a quarter of the symbol rate, met in
+       both builds). Quaternary acquisition from a quarter of the symbol rate
        misses its target and is a listed known issue
+       (``target-acquisition-quaternary``, outside the per-landing run). No
+       test checks that the phase does not slip over the length of a BER
+       run. The nearest is ``acquire_12db``, which requires a BER below 1e-3
+       from the first lock to the end of a run of about 10,000 symbols and
+       the channel in tracking at the end.
    * - 5
      - A channel enabled in the reset-value mode reads never-written filter
        line, metric and survivor memory, and random metrics break the modulo
@@ -70,8 +81,10 @@ covering test in the current tree is listed in the README.
        initial values for unwritten context, and decisions start at symbol 0
        (job 36).
      - ``test-top`` from random initial state with enable in the first cycle
-       after reset; unit tests of the filter bank and Viterbi engine with
-       random memory contents
+       after reset, and unit tests of the filter bank and Viterbi engine with
+       random memory contents. ``make gate-x`` resets the netlist from X and
+       requires every control output known in every cycle. It runs outside
+       the per-landing run.
    * - 6
      - With the output stalled, two free entries and two jobs in flight, a
        third channel's commit flush takes an entry and a neighbour's word is
@@ -86,7 +99,13 @@ covering test in the current tree is listed in the README.
      - high
      - Commits with more than three early/late pulses or a jump above half a
        symbol are refused.
-     - ``unit-apb-regs`` refusal reason codes
+     - ``unit-apb-regs``. Its admission refusals include TED pulses 0 to 2
+       with FDD pulse 3 (reason 5) and a jump of ``8 * SPS + 1`` (reason 6).
+       Its early/late pulse sets refuse with reason 5 the TED pulses 0 and 1
+       with FDD pulse 2 and monitor pulse 3, and sets in which the monitor
+       pulse alone or the FDD pulse alone is the fourth pulse. Each set with
+       one pulse fewer is admitted. ``test-top`` ``reconfigure`` refuses a
+       TED mask of 0xF.
    * - 8
      - A probe at the 3RC TED's false crossing triggers a re-seed and moves
        the operating point, and a short window re-seeds again inside its own
@@ -94,16 +113,20 @@ covering test in the current tree is listed in the README.
      - medium
      - The probe freezes the monitor. The monitor ignores errors for the loop
        delay and the window has a minimum.
-     - ``unit-loops`` probe freeze and minimum window, ``test-top``
-       ``probe_false_crossing`` on the 3RC profile
+     - ``unit-loops`` probe freeze and minimum window, and ``test-top``
+       ``probe_false_crossing``, which probes the false TED crossing of the
+       3RC profile at one point. ``target-scurves`` measures the S-curves of
+       GMSK only. No test measures the S-curves of the quaternary modes or
+       their false crossings.
    * - 9
      - One 64-bit bank per store delivers 256 bits a slot against thousands of
        bits a job needs.
      - high
      - Every store has a banking and width that fits 256 bits per bank per
        slot, and there are four profiles.
-     - ``test-top`` ``full_load`` with twelve channels at 10 Msym/s; unit
-       synthesis with memory mapping (``make synth-unit``)
+     - ``make test-top`` (``full_load``), sixteen channels at 512 MS/s of
+       input in all, which keeps every slot busy. Unit synthesis with memory
+       mapping (``make synth-unit``) runs outside the per-landing run.
    * - 10
      - The stated service bound ignored the spacing and in-flight waits, so a
        job could come 156 cycles late.
@@ -193,8 +216,10 @@ covering test in the current tree is listed in the README.
        the phase loop absorbed the offset the probe applies.
      - medium
      - A probe of the FDD also freezes the phase loop.
-     - ``unit-loops`` probe cases, which check that an FDD probe holds the
-       phase and frequency loops
+     - Only the bound checker assertion
+       ``phase_frozen_by_ped_and_fdd_probes``, which fails a simulation in
+       which a PED or FDD probe lets the phase loop update. The ``probe_fdd``
+       scenario of ``unit-loops`` runs an FDD probe under it.
    * - 21
      - A commit or soft reset while a probe runs, a probe length of zero and a
        PED probe in the noncoherent build were unspecified.
@@ -293,7 +318,12 @@ covering test in the current tree is listed in the README.
      - The loop files write every threshold as the band ``(T, -T)`` and the
        never-value as the pair ``0x7FFFFFFF``, ``0x80000000``, with
        ``reseed_windows`` and ``FREQ_SCHEDULE`` per mode.
-     - ``make coefficients``, ``unit-signal``, every top-level test
+     - No test checks the loop files for these values.
+       ``make coefficients`` writes them and is not a check. The files in the
+       tree give the band pair, ``reseed_windows`` and ``freq_schedule`` for
+       every mode and build, and ``unit-signal`` and every top-level test run
+       on them. Both readers take a lone ``0xFFFFFFFF`` threshold of an older
+       file as no false lock.
    * - 32
      - The band ``(T, -T)`` was said to equal the magnitude rule exactly,
        but it differs for sums at or beyond ``2^31 - 1`` and has no pair
@@ -301,21 +331,30 @@ covering test in the current tree is listed in the README.
      - high
      - The text gives the range in which both rules agree and the sums at
        which the off pair still fires.
-     - ``unit-model`` band operators
+     - ``unit-model`` band operators on the bit-true model, including the
+       agreement with the magnitude rule. On the RTL, ``unit-loops``
+       ``false_band`` places sums one either side of each band edge and shows
+       the off pair firing on sums beyond 32 bits.
    * - 33
      - A commit check of ``LOCK_WINDOW`` at least 16 reads a register that
        now also holds ``reseed_windows``, so a window of 8 with ``R = 1``
        could pass.
      - high
      - The check is on bits 15:0.
-     - ``test-top`` ``reconfigure`` (a window of 8 with ``R = 1``)
+     - ``unit-apb-regs``, which refuses a window of 15 with ``R = 3`` with
+       reason 7. ``test-top`` ``reconfigure`` refuses a ``LOCK_WINDOW`` of 8
+       with ``R = 0`` and does not test the case.
    * - 34
      - The waiver sentence of the signed thresholds covered the band, where
        ``0x80000000`` forces false lock.
      - medium
      - The waiver is stated for the frequency and phase thresholds only,
        and the band has its own off pair.
-     - ``unit-model`` band operators
+     - ``unit-model`` band operators on the bit-true model. On the RTL,
+       ``unit-loops`` ``false_band`` (the off pair), and ``test-top``
+       ``frequency_step`` and ``phase_step``, whose crossed band
+       (``FALSE_HIGH`` ``0x80000000``, ``FALSE_LOW`` ``0x7FFFFFFF``) shows
+       false lock in every timing-good window.
    * - 35
      - ``false_high <= false_low`` had no stated outcome.
      - medium
@@ -344,7 +383,12 @@ covering test in the current tree is listed in the README.
      - medium
      - The text gives the first window after the loss, ``2 W + 9`` jobs,
        and ``(R + 1) W + 9`` for a false lock in tracking.
-     - ``test-top`` ``frequency_step``, ``phase_step``
+     - ``test-top`` ``frequency_step`` and ``phase_step`` in both builds. A
+       step that the build reports as a loss must be reported within
+       ``(B + 1) W + 9`` jobs. At the step a tracking neighbour takes a
+       commit of a crossed band with ``R = 3``, and its re-seed from
+       tracking must come no earlier than ``R W`` and no later than
+       ``(R + 1) W + 9`` jobs after the commit.
    * - 39
      - A commit that lowers ``steps`` below the present step leaves a gain
        that the new configuration cannot produce.
@@ -368,7 +412,9 @@ covering test in the current tree is listed in the README.
        never reaches the longest step.
      - medium
      - The count is 37 bits, which holds ``65,535 * 2^21``.
-     - ``unit-loops`` long steps
+     - No test reaches the width of the count. The ``unit-loops`` schedule
+       scenarios use steps far shorter than ``2^24`` jobs, so a count cut to
+       24 bits passes them.
    * - 43
      - A carrier step after the schedule that the tracking gain cannot pull
        in keeps the channel in state 3, which has no row back to state 0.
@@ -431,7 +477,12 @@ covering test in the current tree is listed in the README.
      - high
      - The limit row comes first in state 3 and its result is a re-seed, so
        the window at the limit re-seeds in either case.
-     - ``unit-model`` limit operator checks
+     - ``unit-model`` limit operator checks on the bit-true model. On the
+       RTL, ``unit-loops`` ``refine_limit`` (the fall and its re-seed after
+       exactly ``Q`` windows) and the checker assertions
+       ``refinement_limit_in_frequency_refinement`` and
+       ``fall_back_from_refinement_only_at_limit`` in every scenario,
+       including the random ones that draw ``Q`` beside the band.
    * - 51
      - ``Q`` had no value and no rule for choosing it, and a ``Q W``
        shorter than a normal stay in states 3 and 1 makes a channel that
@@ -456,7 +507,11 @@ covering test in the current tree is listed in the README.
      - medium
      - It keeps the frequency word and, as a re-seed, sets the hold-off,
        counts a false lock and raises the false-lock event.
-     - ``unit-model`` limit operator checks
+     - ``unit-model`` limit operator checks on the bit-true model. On the
+       RTL, ``unit-loops`` ``refine_limit`` shows the re-seed at the fall and
+       the next state 3 a hold-off and a window later, with the frequency
+       word of every job equal to the bit-true model. ``unit-apb-regs``
+       counts a re-seed in ``FALSE_COUNT`` and raises its event.
    * - 54
      - ``q + 1 >= Q`` overflows a 4-bit sum at ``q = 15``, and it was not
        said whether the conditions read ``q`` before or after the window.
