@@ -116,7 +116,7 @@ no test covers a case or part of one, the row says so.
      - ``unit-loops`` probe freeze and minimum window, and ``test-top``
        ``probe_false_crossing``, which probes the false TED crossing of the
        3RC profile at one point. ``target-scurves`` measures the S-curves of
-       GMSK only. No test measures the S-curves of the quaternary modes or
+       GMSK only, in both builds. No test measures the S-curves of the quaternary modes or
        their false crossings.
    * - 9
      - One 64-bit bank per store delivers 256 bits a slot against thousands of
@@ -124,8 +124,9 @@ no test covers a case or part of one, the row says so.
      - high
      - Every store has a banking and width that fits 256 bits per bank per
        slot, and there are four profiles.
-     - ``make test-top`` (``full_load``), sixteen channels at 512 MS/s of
-       input in all, which keeps every slot busy. Unit synthesis with memory
+     - ``make test-top`` (``load_limit``), sixteen channels at exactly the
+       admission limits of 512 MS/s and 128 Msym/s, which fills 128 million
+       of the 150 million job slots a second. Unit synthesis with memory
        mapping (``make synth-unit``) runs outside the per-landing run.
    * - 10
      - The stated service bound ignored the spacing and in-flight waits, so a
