@@ -37,7 +37,9 @@ scheduler                        fairness at mixed rates, spacing, in-flight    
                                  eleven full-rate channels
 service bound                    induction at four channels                      ``formal-scheduler``
 registers and commits            reset values and access types, PSLVERR,          ``unit-apb-regs``
-                                 refusal codes, commit under traffic, commit
+                                 refusal codes (pulse sets that need a fourth
+                                 filter pulse only through the FDD or monitor
+                                 pulse), commit under traffic, commit
                                  with soft reset, access after reset
 NCO, derotator and Farrow        stuff at 4 and 6 samples per symbol, skip,       ``unit-front-end``
                                  clamp and re-seed corrections, slips, NCO
@@ -396,7 +398,12 @@ The top-level tests take every monitor setting from the loop files. The keys
 key in the noncoherent build where the file has one. A file without them
 leaves the floor off and the loss run at one window. ``phase_step`` and
 ``frequency_step`` require the loss within ``(B + 1) W + 9`` jobs of the
-step, with ``B`` and ``W`` of the loop file.
+step, with ``B`` and ``W`` of the loop file. Before the step, the first
+neighbour in tracking takes a commit that keeps its context and crosses the
+false-lock band (``FALSE_HIGH`` ``0x80000000``, ``FALSE_LOW``
+``0x7FFFFFFF``) with ``R = 3``, so every window is a false-lock window. Its
+re-seed and loss must come between ``R W`` and ``(R + 1) W + 9`` jobs after
+the commit.
 
 ``interrupted_runs`` runs four GMSK channels at 10 Msym/s and Es/N0 12 dB
 beside two neighbours with the loop-file settings. Three channels track with
