@@ -1078,12 +1078,15 @@ reset cycles, on a machine shared with other jobs. Memory is the peak
 resident size in GiB, and for the compile that of the largest compiler
 process. The synthesis time is that of the netlists in the row, from the
 synthesis step of the flow alone. The loop-filter rows (the unit contains
-the lock monitor) and the register-file and filter-bank rows are on the RTL
-with the floor run and the loss run and the model that has them, with
-``GATE_TRAFFIC_FLOOR_WINDOWS=2`` and ``GATE_TRAFFIC_LOSS_WINDOWS=2``. The
-register-file and filter-bank rows ran with ``GATE_UNIT_CAP`` at 5 GB, and
-their synthesis times include the flow's timing step. The other rows are on the RTL before the
-lock rules, with both fields 0. Every run passed: every output word of both
+the lock monitor), the register-file and filter-bank rows, and the last three
+noncoherent rows (the phase reference, the error detectors and the register
+file) are on the RTL with the floor run and the loss run and the model that
+has them, with ``GATE_TRAFFIC_FLOOR_WINDOWS=2`` and
+``GATE_TRAFFIC_LOSS_WINDOWS=2``. The coherent register-file and filter-bank
+rows and the last three noncoherent rows ran with ``GATE_UNIT_CAP`` at 5 GB,
+and the synthesis times of those coherent rows include the flow's timing
+step. The other rows are on the RTL before the lock rules,
+with both fields 0. Every run passed: every output word of both
 channels equal to the model (276 beats in the coherent build, 745 in the
 noncoherent build), the lock state and counters equal to the model, and no
 dropped input.
@@ -1161,6 +1164,27 @@ dropped input.
      - 145 s, 1.76
      - 47 s, 0.49
      - 123 s (486,974)
+   * - noncoherent
+     - ``pg_vit_reference`` in the RTL ``pg_viterbi``
+     - 106,005
+     - 412 s, 0.59
+     - 293 s, 2.18
+     - 117 s, 0.49
+     - 600 s (486,974)
+   * - noncoherent
+     - ``pg_error_detectors``
+     - 144,035
+     - 603 s, 0.41
+     - 595 s, 2.92
+     - 164 s, 0.53
+     - 758 s (486,974)
+   * - noncoherent
+     - ``pg_apb_regs`` with ``pg_apb_channel`` as RTL
+     - 88,834
+     - 369 s, 0.47
+     - 210 s, 1.79
+     - 48 s, 0.53
+     - 198 s (486,974)
    * - coherent
      - ``pg_apb_regs`` with ``pg_apb_channel`` as RTL
      - 88,815
@@ -1192,19 +1216,20 @@ dropped input.
 
 The noncoherent ``pg_viterbi`` netlist has 218,357 cells, of which the
 per-state phase reference (``pg_vit_reference``) is about 105,000, so the
-whole unit does not fit the limit and it ran with the reference as RTL.
+whole unit does not fit the 3 GB limit. It ran with the reference as RTL, and
+the reference then ran on its own inside the RTL ``pg_viterbi``. The
+reference has no ``COHERENT`` parameter and is instantiated only in the
+noncoherent build, so its netlist is that of ``make synth-unit`` without a
+build. The noncoherent register file ran with its channel blocks as RTL. The
+channel block takes no parameter from the build, so its coherent run holds
+for both builds.
 
-These units have not yet passed at gate level in the RTL top:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - state
-   * - ``pg_apb_regs`` and ``pg_apb_channel``, noncoherent build
-     - not run. In the coherent build they passed in two runs, the register file with its sixteen
-       channel blocks as RTL and the channel block alone
-   * - ``pg_vit_reference`` of the noncoherent ``pg_viterbi`` (about 105,000 cells)
-     - not run on its own
-   * - ``pg_error_detectors``, noncoherent build
-     - not run
+The units with the ``COHERENT`` parameter (``pg_apb_regs``, ``pg_bmu``,
+``pg_viterbi``, ``pg_error_detectors`` and ``pg_loop_filters``, and below
+them ``pg_det_lock_stats`` and ``pg_lock_monitor``) and the submodules that
+take a parameter derived from it or sit in a generate on it
+(``pg_vit_reference``, ``pg_vit_acs``, ``pg_vit_best``, the context RAM of
+``pg_viterbi`` and ``pg_det_ted``) have passed at gate level in a run of
+each build in which they are present. ``pg_det_ted`` is present in the
+coherent build only. Every other unit elaborates the same in both builds,
+and its coherent run holds for both.
