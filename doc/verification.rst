@@ -796,17 +796,23 @@ Run time
 which appends the make level, the target, the CPU time (user and system time
 of every process that the line waited for) and the wall time of the line to
 the file. ``.ci/run`` sets it and prints the CPU total of the lines of its
-three makes. One run of ``.ci/run`` on a clean clone with an empty ``HOME``
-(``env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run``) on the eight-core
-machine, with no other work beside it, took 30 minutes 15 seconds of wall
-time and 118 minutes of CPU time, against a budget of 30 and 180 minutes. A
-run of nearly the same tree just before it took 14 minutes 54 seconds and
-110 minutes, and an earlier run of the flow 23 minutes 47 seconds and 176
-minutes.
-The flow before these changes took 47.5 minutes and 280 minutes. The CPU
-time of one commit varies from run to run on this machine. The flow with
-only the first three long tests on the plain harness gave 172 and 197
-minutes on two runs of the same commit.
+three makes. The last measured run of ``.ci/run`` on a clean clone with an
+empty ``HOME`` (``env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run``) on the
+eight-core machine, with no other work beside it and with the profile-built
+harnesses, took 12 minutes 15 seconds of wall time and 86 minutes of CPU
+time, against a budget of 30 and 180 minutes. That tree did not yet have
+``load_limit``, the S-curves of the noncoherent build and of the monitor
+TED, the steered random scenarios of the loops bench or the false-lock check
+of the step tests, which add about 8 minutes of CPU time by their separate
+measurements. The CPU time of one commit varies from run to run, by about
+15 % between two runs of an earlier flow (172 and 197 minutes), and one run
+of nearly the same flow as another took 30 minutes 15 seconds against 14
+minutes 54 seconds.
+
+The breakdown below is from the run of 30 minutes 15 seconds and 118
+minutes of CPU time, on the flow before the profile-built harnesses, which
+took 30 to 70 % off each simulation and added about 4 minutes of CPU time
+to the harness builds.
 
 =================================================  ========
 group                                               CPU (s)
