@@ -351,7 +351,13 @@ windows. A run whose last window is not frequency good ends in lock state 0
 and restarts the schedule, and any other in state 1 with the schedule kept.
 A commit, a soft reset and an S-curve probe are placed in the middle of both
 kinds of run, and the random scenarios draw ``F``, ``B`` and ``REF_FLOOR``
-beside ``Q`` and ``R``.
+beside ``Q`` and ``R``. The FDD probe runs on one channel in lock state 3 and
+on one in tracking, and the phase word and the integrator implied by its
+steps are compared with the model across the probe. In ``long_step`` a
+commit moves a channel from the last of seven one-job steps into a last step
+of ``2^15 * 2^21`` or ``65,535 * 2^21`` jobs, which must hold it in lock
+state 0, and the lock-monitor checker requires a step count wide enough for
+the longest step that the ``FREQ_SCHEDULE`` fields allow.
 
 In the random scenarios ten of sixteen channels, or four of eight, are
 steered toward the runs. Such a channel keeps a random configuration but

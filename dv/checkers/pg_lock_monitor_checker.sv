@@ -75,6 +75,25 @@ module pg_lock_monitor_checker
   assign judged_cfg   = regs_active_cfg[channel_s5];
   assign fall_back_s5 = (lock_state_s5 != LOCK_FREQ_ACQ) && (lock_state_next_s5 == LOCK_FREQ_ACQ);
 
+  // Longest step from the FREQ_SCHEDULE fields (steps 2:0, length_shift 9:8, step_length 31:16).
+  // The field widths are taken from the register map, not the package, because a narrower package
+  // field would shorten the bound together with the count.
+  localparam int unsigned STEPS_FIELD_W = 3;
+  localparam int unsigned LENGTH_SHIFT_FIELD_W = 2;
+  localparam int unsigned STEP_LENGTH_FIELD_W = 16;
+  localparam longint unsigned LONGEST_STEP =
+      ((longint'(1) << STEP_LENGTH_FIELD_W) - 1)
+      << ((2 ** STEPS_FIELD_W - 1) * (2 ** LENGTH_SHIFT_FIELD_W - 1));
+  localparam int unsigned LONGEST_STEP_W = $clog2(LONGEST_STEP + 1);
+
+  initial begin
+    step_count_holds_longest_step :
+    assert (STEP_COUNT_W >= LONGEST_STEP_W)
+    else
+      $error("step count of %0d bits, the longest step of %0d jobs needs %0d",
+             STEP_COUNT_W, LONGEST_STEP, LONGEST_STEP_W);
+  end
+
   step_within_schedule :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_s2 |-> (freq_step_s2 <= schedule_steps_s2));
@@ -437,7 +456,7 @@ endmodule
 
 bind pg_lock_monitor pg_lock_monitor_checker #(
     .HOLDOFF_W   (HOLDOFF_W),
-    .STEP_COUNT_W(STEP_COUNT_W),
+    .STEP_COUNT_W($bits(step_count[0])),
     .SUMS        (SUMS)
 ) u_lock_monitor_checker (
     .clk                       (clk),

@@ -182,6 +182,7 @@ struct JobExpect {
   bool probe_running_before = false;
   unsigned probe_select = 0;
   Apply out;
+  int64_t integrator = 0;
   bool gain_saturated = false;
 };
 
@@ -480,6 +481,7 @@ struct ChannelModel {
       }
     }
     x.out = Apply{sext(uint64_t(delta), 20), nu, theta};
+    x.integrator = integ;
     x.lock_state_after = lock_state;
     x.run_after = run;
     x.refine_after = refine;
@@ -1736,11 +1738,13 @@ void test_loss(Result &r, uint64_t seed) {
 }
 
 // a probe on each detector freezes the monitor and the selected loop
+//
+// The FDD probe runs on two channels, one held in state 3 by a frequency threshold that no window
+// meets and one that has locked, so that the phase loop it must freeze is running on both.
 void test_probe(Result &r, uint64_t seed, unsigned select) {
   const char *names[4] = {"probe_ted", "probe_ped", "probe_fdd", "probe_monitor"};
   Bench b(seed, names[select]);
   b.reset();
-  const unsigned c = 7;
   Cfg cfg = base_cfg();
   cfg.window = 16;
   cfg.freq_th = select == 2 ? 0x7fffffffu : 0;
@@ -1755,46 +1759,95 @@ void test_probe(Result &r, uint64_t seed, unsigned select) {
   s.noise = 3000;
   s.random_angles = false;
   s.ontime[2] = Cx{25000, -12000};
-  b.start(c, cfg, s, 70);
-  Cfg probe = cfg;
-  probe.probe_enable = true;
-  probe.probe_select = select;
-  probe.probe_length = 30;
-  b.schedule_commit(c, 70, probe, s);
-  Cfg after = probe;
-  after.probe_enable = false;
-  b.schedule_commit(c, 140, after, s);
-  b.ch_[c].target_jobs = 200;
+
+  // the lock walk's channel, which tracks from job 56
+  Cfg tracking = cfg;
+  tracking.freq_th = 1000;
+  tracking.phase_th = 1000;
+  tracking.ted_mask = 1;
+  tracking.ped_mask = 1;
+  tracking.monitor_pulse = 0;
+  tracking.fdd_pulse = 2;
+  tracking.freq_init = 0x12345678u;
+  Stim locked = quiet_stim();
+  locked.noise = 4000;
+  locked.ontime[0] = Cx{20000, -7000};
+  locked.ontime[2] = Cx{15000, 9000};
+  locked.mid = Cx{3000, -2000};
+
+  // channel and the lock state that it must read through the probe
+  std::vector<std::pair<unsigned, int>> channels = {{7, select == 2 ? 3 : -1}};
+  if (select == 2) channels.push_back({8, 2});
+  for (const auto &[c, state] : channels) {
+    const Cfg &own = state == 2 ? tracking : cfg;
+    const Stim &stim = state == 2 ? locked : s;
+    b.start(c, own, stim, 70);
+    Cfg probe = own;
+    probe.probe_enable = true;
+    probe.probe_select = select;
+    probe.probe_length = 30;
+    b.schedule_commit(c, 70, probe, stim);
+    Cfg after = probe;
+    after.probe_enable = false;
+    b.schedule_commit(c, 140, after, stim);
+    b.ch_[c].target_jobs = 200;
+  }
   b.run(300000);
   b.sweep_ring();
 
-  auto &h = b.ch_[c];
-  int probe_jobs = 0;
-  for (const auto &[key, x] : h.model_jobs) {
-    if (!x.probe_running_before || !x.errors_valid) continue;
-    probe_jobs++;
-    auto cur = h.rtl_outputs.find(key);
-    auto prv = h.rtl_outputs.find({key.first, key.second - 1});
-    if (cur == h.rtl_outputs.end() || prv == h.rtl_outputs.end()) continue;
-    if (select == 0) b.check(cur->second.delta == 0, "timing loop frozen", c, key.second);
-    if (select == 1 || select == 2) b.check(cur->second.phase == prv->second.phase, "phase loop frozen", c, key.second);
-    if (select == 2) b.check(cur->second.freq == prv->second.freq, "frequency loop frozen", c, key.second);
-  }
-  b.check(probe_jobs == 30, "probe covered 30 jobs", c, uint32_t(probe_jobs));
-  auto before = h.model_jobs.find({1, 69});
-  const int state = before == h.model_jobs.end() ? -1 : before->second.lock_state_after;
-  bool loop_running = state >= 0;
-  if (select == 1) loop_running = state > 0 || !kCoherent;
-  if (select == 2) loop_running = state == 0 || state == 3 || (state >= 0 && !kCoherent);
-  b.check(loop_running, "selected loop running before the probe", c, 69);
-  int state_before = -1;
-  for (const auto &o : h.observed) {
-    auto x = h.model_jobs.find({o.context, o.index});
-    if (x != h.model_jobs.end() && x->second.probe_running_before) {
-      if (state_before >= 0) b.check(o.lock_state == state_before, "monitor frozen", c, o.index);
-      b.check(!o.lock && !o.loss && !o.false_lock, "no events while probing", c, o.index);
+  for (const auto &[c, required] : channels) {
+    auto &h = b.ch_[c];
+    const Cfg &own = h.model.cfg;
+    int probe_jobs = 0, held = 0;
+    int64_t last_probe = -1;
+    for (const auto &[key, x] : h.model_jobs) {
+      auto cur = h.rtl_outputs.find(key);
+      auto prv = h.rtl_outputs.find({key.first, key.second - 1});
+      const bool observed = x.errors_valid && cur != h.rtl_outputs.end() && prv != h.rtl_outputs.end();
+
+      // integrator implied by the phase step of every job whose phase loop runs
+      const bool phase_frozen = x.probe_running_before && (x.probe_select == 1 || x.probe_select == 2);
+      if (observed && kCoherent && x.lock_state_before != 0 && !phase_frozen) {
+        const int64_t proportional = gain(x.ped, own.phase[x.lock_state_before == 2 ? 1 : 0]);
+        const uint32_t implied = cur->second.phase - prv->second.phase - uint32_t(proportional);
+        char buf[120];
+        std::snprintf(buf, sizeof buf, "implied integrator %08x expected %08x", implied, uint32_t(x.integrator));
+        b.check(implied == uint32_t(x.integrator), "phase integrator", c, key.second, buf);
+        held += last_probe >= 0 && key.second > last_probe;
+      }
+
+      if (!x.probe_running_before || !x.errors_valid) continue;
+      probe_jobs++;
+      last_probe = key.second;
+      if (!observed) continue;
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "state %d: phase %08x then %08x, frequency %08x then %08x", x.lock_state_before,
+                    prv->second.phase, cur->second.phase, prv->second.freq, cur->second.freq);
+      if (select == 0) b.check(cur->second.delta == 0, "timing loop frozen", c, key.second);
+      if (select == 1 || select == 2)
+        b.check(cur->second.phase == prv->second.phase, "phase loop frozen", c, key.second, buf);
+      if (select == 2) b.check(cur->second.freq == prv->second.freq, "frequency loop frozen", c, key.second, buf);
     }
-    state_before = o.lock_state;
+    b.check(probe_jobs == 30, "probe covered 30 jobs", c, uint32_t(probe_jobs));
+    if (select == 1 || select == 2)
+      b.check(!kCoherent || held > 0, "phase integrator after the probe", c, uint32_t(held));
+    auto before = h.model_jobs.find({1, 69});
+    const int state = before == h.model_jobs.end() ? -1 : before->second.lock_state_after;
+    bool loop_running = state >= 0;
+    if (select == 1) loop_running = state > 0 || !kCoherent;
+    if (select == 2) loop_running = state == required;
+    char buf[80];
+    std::snprintf(buf, sizeof buf, "state %d before the probe", state);
+    b.check(loop_running, "selected loop running before the probe", c, 69, buf);
+    int state_before = -1;
+    for (const auto &o : h.observed) {
+      auto x = h.model_jobs.find({o.context, o.index});
+      if (x != h.model_jobs.end() && x->second.probe_running_before) {
+        if (state_before >= 0) b.check(o.lock_state == state_before, "monitor frozen", c, o.index);
+        b.check(!o.lock && !o.loss && !o.false_lock, "no events while probing", c, o.index);
+      }
+      state_before = o.lock_state;
+    }
   }
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
@@ -2175,6 +2228,42 @@ void test_schedule_commits(Result &r, uint64_t seed) {
   b.check(loss == 144 && step_at(6, 1, 145) == 0 && step_at(6, 1, 165) == 1 && step_at(6, 1, 185) == 2,
           "loss runs the schedule again", 6, uint32_t(loss));
   b.check(first_state(h, 1, 3, 145) == 208, "second schedule ends", 6, uint32_t(first_state(h, 1, 3, 145)));
+  r.add(b.name_, b.failures_ == 0, b.checks_);
+}
+
+// A commit keeps the step and its count, so a channel at the last of seven one-job steps is moved
+// into a last step of the longest lengths that FREQ_SCHEDULE allows. Channel 0 takes 2^15 << 21 jobs,
+// which a step count of fewer than 37 bits wraps to zero, and channel 1 takes 65,535 << 21. The count
+// itself cannot be loaded, so neither step gets near the end of its count.
+void test_long_step(Result &r, uint64_t seed) {
+  Bench b(seed, "long_step");
+  b.reset();
+  const Stim s = schedule_stim();
+  const Cfg shortest = schedule_cfg(7, 3, 0, 1);
+  const std::array<unsigned, 2> lengths = {0x8000, 0xffff};
+  for (unsigned c = 0; c < lengths.size(); c++) {
+    b.start(c, shortest, s, 16);
+    b.schedule_commit(c, 16, schedule_cfg(7, 3, 3, lengths[c]), s);
+    b.ch_[c].target_jobs = 120;
+  }
+  b.run(400000);
+  b.sweep_ring();
+
+  for (unsigned c = 0; c < lengths.size(); c++) {
+    const auto &h = b.ch_[c];
+    const uint64_t last = h.model.step_jobs(7);
+    auto at_commit = h.model_jobs.find({1, 16});
+    b.check(last == uint64_t(lengths[c]) << 21, "length of the last step", c, 7);
+    b.check(at_commit != h.model_jobs.end() && at_commit->second.step_before == 7 && !h.model.schedule_complete(),
+            "last step entered before the commit", c, 16);
+    int judged = 0;
+    for (const auto &[key, x] : h.model_jobs) judged += x.judged;
+    b.check(judged >= 4, "windows judged in the last step", c, uint32_t(judged));
+    const int left = first_state(h, 1, 3);
+    char buf[80];
+    std::snprintf(buf, sizeof buf, "state 3 at job %d in a step of %llu jobs", left, (unsigned long long)last);
+    b.check(left < 0, "longest step holds state 0", c, uint32_t(left), buf);
+  }
   r.add(b.name_, b.failures_ == 0, b.checks_);
 }
 
@@ -2894,6 +2983,7 @@ int main(int argc, char **argv) {
   test_loss(r, seed + 8);
   test_schedule(r, seed + 13);
   test_schedule_commits(r, seed + 14);
+  test_long_step(r, seed + 20);
   test_false_band(r, seed + 15);
   test_reseed_run(r, seed + 16);
   test_refine_limit(r, seed + 17);
