@@ -217,10 +217,10 @@ no test covers a case or part of one, the row says so.
        the phase loop absorbed the offset the probe applies.
      - medium
      - A probe of the FDD also freezes the phase loop.
-     - Only the bound checker assertion
-       ``phase_frozen_by_ped_and_fdd_probes``, which fails a simulation in
-       which a PED or FDD probe lets the phase loop update. The ``probe_fdd``
-       scenario of ``unit-loops`` runs an FDD probe under it.
+     - ``unit-loops`` ``probe_fdd``, an FDD probe in lock states 3 and 2
+       whose phase word, phase integrator and frequency word are checked
+       against the bit-true model, and the checker assertion
+       ``phase_frozen_by_ped_and_fdd_probes``.
    * - 21
      - A commit or soft reset while a probe runs, a probe length of zero and a
        PED probe in the noncoherent build were unspecified.
@@ -413,9 +413,11 @@ no test covers a case or part of one, the row says so.
        never reaches the longest step.
      - medium
      - The count is 37 bits, which holds ``65,535 * 2^21``.
-     - No test reaches the width of the count. The ``unit-loops`` schedule
-       scenarios use steps far shorter than ``2^24`` jobs, so a count cut to
-       24 bits passes them.
+     - ``unit-loops`` ``long_step``, a commit into a last step of
+       ``2^15 * 2^21`` and ``65,535 * 2^21`` jobs that must hold lock state
+       0, and the checker assertion ``step_count_holds_longest_step``, which
+       requires a 37-bit count from the ``FREQ_SCHEDULE`` field widths. No
+       simulation runs a step to its end.
    * - 43
      - A carrier step after the schedule that the tracking gain cannot pull
        in keeps the channel in state 3, which has no row back to state 0.
