@@ -480,49 +480,107 @@ chosen on 160 separate tuning runs, whose seeds are not recorded in the tree.
 Open-loop S-curves
 ------------------
 
-``target-scurves`` measures the GMSK error detectors of both builds open
-loop through the S-curve probe. Each of the simulations ``scurve_ted``,
-``scurve_ped``, ``scurve_fdd`` and ``scurve_monitor`` runs sixteen channels
-at 8 Msym/s with every loop gain at zero. The channels carry the same
-noiseless symbols, each with its own offset, and after 200 symbols every
-channel commits a probe of 8,000 errors. Timing offsets step by 0.025
-symbol, phase offsets by 0.05 rad and frequency offsets by 0.005 cycles per
-symbol. The sweeps of the coherent TED, the PED and the FDD are centred on
-zero. The noncoherent TED and the monitor TED cross zero at a delay of about
--0.05 symbol in both models, so their sweeps run from -0.2375 to 0.1375
-symbol.
+``target-scurves`` measures the error detectors of every mode open loop
+through the S-curve probe. Each of its simulations runs sixteen channels at
+8 Msym/s with every loop gain at zero. The channels carry the same noiseless
+symbols, each with its own offset, and after 200 symbols every channel
+commits a probe. The sweeps are given below, with timing offsets as delays
+in symbols, phase offsets in radians and frequency offsets in cycles per
+symbol. The probe length is in errors.
+
+======================  ======  ===========  ===========  ====================  =======  ======
+simulation              mode    detector     builds       offsets               step     length
+======================  ======  ===========  ===========  ====================  =======  ======
+``scurve_ted``          GMSK    TED          both         -0.1875 to 0.1875     0.025    8,000
+``scurve_ped``          GMSK    PED          both         -0.375 to 0.375       0.05     8,000
+``scurve_fdd``          GMSK    FDD          both         -0.0375 to 0.0375     0.005    8,000
+``scurve_monitor``      GMSK    monitor TED  both         -0.2375 to 0.1375     0.025    8,000
+``scurve_2rc_ted``      2RC     TED          both         -0.1875 to 0.1875     0.025    4,000
+``scurve_2rc_ped``      2RC     PED          coherent     -0.375 to 0.375       0.05     4,000
+``scurve_2rc_fdd``      2RC     FDD          both         -0.0475 to 0.0275     0.005    4,000
+``scurve_2rc_monitor``  2RC     monitor TED  both         -0.1875 to 0.1875     0.025    4,000
+``scurve_3rc_ted``      3RC     TED          both         -0.1875 to 0.1875     0.025    4,000
+``scurve_3rc_ped``      3RC     PED          coherent     -0.375 to 0.375       0.05     4,000
+``scurve_3rc_fdd``      3RC     FDD          both         -0.06 to 0.015        0.005    4,000
+``scurve_3rc_monitor``  3RC     monitor TED  both         -0.1875 to 0.1875     0.025    4,000
+``scurve_3rc_false``    3RC     TED          coherent     0.3725 to 0.42875     0.00375  4,000
+======================  ======  ===========  ===========  ====================  =======  ======
+
+In the noncoherent build the GMSK TED sweep runs from -0.2375 to 0.1375
+symbol and the GMSK PED probe for 1,000 errors. A sweep is centred on the
+crossing of both models where that lies away from zero. The GMSK
+monitor TED and noncoherent TED cross at a delay of about -0.05 symbol. With the data and probe length of these sweeps the FDD of 2RC
+crosses at -0.0096 and that of 3RC at -0.022 cycles per symbol. The
+coherent 3RC TED crosses zero a second time, rising, near a delay of 0.4
+symbol, which is the false crossing probed by ``probe_false_crossing``, and
+``scurve_3rc_false`` sweeps it in steps of 0.015 input samples.
 
 The scoreboard checks every probe sum against the bit-true model, and the
 target repeats the bit-true model and runs the double-precision model on the
-same stimulus. It fits a line through the points within 0.4 input samples,
-0.3 rad or 0.03 cycles per symbol of the zero crossing, once for each curve.
-The crossing of the RTL curve must lie within 5 % of that half width of the
-crossing of each model, and its slope within 5 % of each model's slope. The
-noncoherent build forms no PED error, so its PED probe runs for 1,000
-errors and every sum must be zero, in both models as well.
+same stimulus. It fits a line through the points within a half width of the
+zero crossing, once for each curve. The half width is 0.4 input samples for
+the TED and the monitor TED, 0.3 rad for the PED and 0.03 cycles per symbol
+for the FDD. The curve around the false crossing is straight over less than
+0.2 input samples, so its half width is 0.08 input samples. The fit takes the crossing nearest zero offset,
+or nearest 0.40625 symbol in ``scurve_3rc_false``, and every fitted crossing
+must lie at least the half width inside its sweep. The crossing of the RTL
+curve must lie within 5 % of the half width of the crossing of each model,
+and its slope within 5 % of each model's slope. The noncoherent build forms
+no PED error, so every sum of its GMSK PED probe must be zero, in both
+models as well. The quaternary PED sweeps run in the
+coherent build only.
 
 The measured crossings are in input samples for the TED and the monitor TED
 (four per symbol), in radians for the PED and in cycles per symbol for the
-FDD, and the slopes are per the same units. The RTL figures equal those of
-the bit-true model exactly, and every noncoherent PED sum was zero.
+FDD, and the slopes are per the same units. The residual is the rms
+distance of the RTL points from the fitted line, in error units per symbol.
+Every RTL probe sum equals that of the bit-true model, so the RTL crossings
+and slopes are also those of the bit-true model, and every noncoherent PED
+sum was zero.
 
-=======================  =============  ================  ==========  =============
-build and detector       crossing, RTL  crossing, double  slope, RTL  slope, double
-=======================  =============  ================  ==========  =============
-coherent TED                  -0.00009          -0.00009    2,515.92       2,515.80
-coherent PED                  -0.00007          -0.00007   18,056.99      18,057.04
-coherent FDD                  -0.00240          -0.00240   25,591.97      25,591.86
-coherent monitor TED          -0.19868          -0.19868      632.83         632.81
-noncoherent TED               -0.21131          -0.21135       81.31          81.27
-noncoherent FDD               -0.00240          -0.00240   25,591.97      25,591.86
-noncoherent monitor TED       -0.19868          -0.20230      632.83         621.24
-=======================  =============  ================  ==========  =============
+============  ======  ============  =============  ================  ==========  =============  ========
+build         mode    detector      crossing, RTL  crossing, double  slope, RTL  slope, double  residual
+============  ======  ============  =============  ================  ==========  =============  ========
+coherent      GMSK    TED                -0.00009          -0.00009    2,515.92       2,515.80      0.57
+coherent      GMSK    PED                -0.00007          -0.00007   18,056.99      18,057.04     12.08
+coherent      GMSK    FDD                -0.00240          -0.00240   25,591.97      25,591.86      1.43
+coherent      GMSK    monitor TED        -0.19868          -0.19868      632.83         632.81      0.90
+coherent      2RC     TED                -0.00004          -0.00004    3,692.81       3,692.87      2.22
+coherent      2RC     PED                -0.00001          -0.00001   12,818.40      12,818.47      9.69
+coherent      2RC     FDD                -0.00964          -0.00964   11,228.58      11,228.31      0.53
+coherent      2RC     monitor TED        -0.04489          -0.04489      717.16         717.15      1.06
+coherent      3RC     TED                -0.00099          -0.00099    7,783.42       7,783.44      8.36
+coherent      3RC     false TED           1.59546           1.59547    3,846.17       3,846.20     33.91
+coherent      3RC     PED                 0.00042           0.00042   14,436.79      14,436.80    118.59
+coherent      3RC     FDD                -0.02179          -0.02179    4,102.43       4,102.41      0.93
+coherent      3RC     monitor TED        -0.03646          -0.03645      454.44         454.40      1.29
+noncoherent   GMSK    TED                -0.21131          -0.21135       81.31          81.27      0.12
+noncoherent   GMSK    FDD                -0.00240          -0.00240   25,591.97      25,591.86      1.43
+noncoherent   GMSK    monitor TED        -0.19868          -0.20230      632.83         621.24      0.90
+noncoherent   2RC     TED                -0.05268          -0.05276      184.74         184.66      0.38
+noncoherent   2RC     FDD                -0.00967          -0.00967   11,228.58      11,228.32      0.33
+noncoherent   2RC     monitor TED        -0.04540          -0.04482      711.17         717.56      2.11
+noncoherent   3RC     TED                -0.03511          -0.03543      283.99         283.46      3.47
+noncoherent   3RC     FDD                -0.02198          -0.02198    4,148.94       4,148.93      0.97
+noncoherent   3RC     monitor TED        -0.03637          -0.02997      454.11         438.27      1.37
+============  ======  ============  =============  ================  ==========  =============  ========
 
-The FDD and monitor TED sums are identical in the two builds, on the RTL
-and in the bit-true model. The depth-one branch of the double-precision
-model differs between its builds in some jobs, so its noncoherent monitor
-TED is 1.9 % less steep than the bit-true one and crosses 0.0036 input
-samples lower.
+The false crossing of the 3RC TED lies at 1.595 input samples (0.399
+symbol) with half the slope of the true crossing. The curve is nearly flat
+between 1.595 and 1.625 input samples, which gives the fit its residual of
+34, and at the 0.40625 symbol of ``probe_false_crossing`` its mean error is
+76 per symbol.
+
+The GMSK FDD sums are identical in the two builds, on the RTL and in the
+bit-true model. The other FDD and monitor TED curves differ slightly between
+the builds, by at most 1.1 % in slope (3RC FDD). The depth-one branch of the
+double-precision model differs between its builds in some jobs, so its
+noncoherent monitor TED departs from the bit-true one while its coherent one
+does not. The bit-true slope is 1.9 % steeper than the double-precision one
+for GMSK, 0.9 % less steep for 2RC and 3.6 % steeper for 3RC, where the
+double-precision curve also crosses 0.0064 input samples higher. The 3RC
+margin depends on the probe length, and with a probe of 2,000 errors the two
+models alone are about 5.9 % apart in slope.
 
 Layout size parameters
 ----------------------

@@ -402,26 +402,57 @@ void test_detection_segment(Bench &bench, double es_n0_db, uint64_t symbols) {
   bench.note(text);
 }
 
-// open-loop S-curve with one channel per offset and every loop at zero gain. All channels carry
-// the same data to keep the pattern noise common to the points, and the probe starts once the
-// trellis has settled. The noncoherent TED and the monitor TED of GMSK cross zero about 0.05
-// symbol early, so their sweeps are centred there. The noncoherent PED probe only has to read
-// zero, because that build forms no PED error, so it runs a shorter probe.
-void test_scurve(Bench &bench, unsigned select) {
+// S-curve sweeps, offsets in symbols, radians or cycles per symbol. The noncoherent TED and the
+// monitor TED of GMSK cross zero about 0.05 symbol early. With this data and probe length the FDD
+// of 2RC crosses at -0.0096 and that of 3RC at -0.022 cycles per symbol in both models, and the
+// false crossing of the 3RC TED lies near 0.4 symbol. These sweeps are centred on their crossings.
+struct Sweep {
+  const char *mode;
+  unsigned select;
+  double first;
+  double step;
+  unsigned length;
+};
+
+const Sweep kGmskTed = {"gmsk", 0, coherent_build ? -0.1875 : -0.2375, 0.025, 8000};
+const Sweep kGmskPed = {"gmsk", 1, -0.375, 0.05, coherent_build ? 8000u : 1000u};
+const Sweep kGmskFdd = {"gmsk", 2, -0.0375, 0.005, 8000};
+const Sweep kGmskMonitor = {"gmsk", 3, -0.2375, 0.025, 8000};
+const Sweep k2rcTed = {"2rc_h14", 0, -0.1875, 0.025, 4000};
+const Sweep k2rcPed = {"2rc_h14", 1, -0.375, 0.05, 4000};
+const Sweep k2rcFdd = {"2rc_h14", 2, -0.0475, 0.005, 4000};
+const Sweep k2rcMonitor = {"2rc_h14", 3, -0.1875, 0.025, 4000};
+const Sweep k3rcTed = {"3rc_h12", 0, -0.1875, 0.025, 4000};
+const Sweep k3rcPed = {"3rc_h12", 1, -0.375, 0.05, 4000};
+const Sweep k3rcFdd = {"3rc_h12", 2, -0.06, 0.005, 4000};
+const Sweep k3rcMonitor = {"3rc_h12", 3, -0.1875, 0.025, 4000};
+const Sweep k3rcFalse = {"3rc_h12", 0, 0.3725, 0.00375, 4000};
+
+// One channel per offset and every loop at zero gain. All channels carry the same data to keep
+// the pattern noise common to the points, and the probe starts once the trellis has settled. The
+// noncoherent PED probe only has to read zero, because that build forms no PED error.
+void test_scurve(Bench &bench, const std::string &run, const Sweep &sweep) {
   const char *names[4] = {"ted", "ped", "fdd", "monitor"};
-  const double first[4] = {coherent_build ? -0.1875 : -0.2375, -0.375, -0.0375, -0.2375};
-  const double step[4] = {0.025, 0.05, 0.005, 0.025};
-  const unsigned length = select == 1 && !coherent_build ? 1000 : 8000;
+  const std::string mode = sweep.mode;
+  const unsigned select = sweep.select;
+  const unsigned length = sweep.length;
   const uint64_t seed = 62000 + select;
 
-  const Gmsk gmsk = load_gmsk();
-  bench.load_profile(0, gmsk.profile);
-  pg::Config config = gmsk_config(gmsk.loop, 0, 8000, 0x4000);
+  const unsigned profile = mode == "gmsk" ? 0 : mode == "2rc_h14" ? 1 : 2;
+  const LoopSettings loop = read_loop_file(cases_dir + "/loop_" + mode + ".txt");
+  bench.load_profile(profile, read_profile_file(cases_dir + "/profile_" + mode + ".txt"));
+  pg::Config config = gmsk_config(loop, profile, 8000, 0x4000);
   for (unsigned r = pg::REG_GAIN_TIMING_ACQ; r <= pg::REG_GAIN_PHINT_TRK; ++r) config.reg[r] = 0;
   double offsets[kChannels];
   for (unsigned c = 0; c < kChannels; ++c) {
-    offsets[c] = first[select] + step[select] * c;
+    offsets[c] = sweep.first + sweep.step * c;
     pg::CpmSettings settings;
+    if (mode != "gmsk") {
+      settings.bits_per_symbol = 2;
+      settings.pulse = pg::FrequencyPulse::rc;
+      settings.h = mode == "2rc_h14" ? 0.25 : 0.5;
+      settings.length = mode == "2rc_h14" ? 2 : 3;
+    }
     settings.seed = seed;
     if (select == 0 || select == 3) settings.timing_offset = offsets[c];
     if (select == 1) settings.phase_offset = offsets[c];
@@ -456,9 +487,9 @@ void test_scurve(Bench &bench, unsigned select) {
     const int64_t sum = int64_t(((high << 32) | low) << 16) >> 16;
     char text[200];
     std::snprintf(text, sizeof text,
-                  "scurve %s %s ctrl 0x%08x offset %.6f seed %" PRIu64 " job %u length %u sum %" PRId64,
-                  coherent_build ? "coherent" : "noncoherent", names[select], config.reg[pg::REG_CTRL], offsets[c],
-                  seed, jobs[c], length, sum);
+                  "scurve %s.%s %s ctrl 0x%08x offset %.6f seed %" PRIu64 " job %u length %u sum %" PRId64,
+                  coherent_build ? "coherent" : "noncoherent", run.c_str(), names[select], config.reg[pg::REG_CTRL],
+                  offsets[c], seed, jobs[c], length, sum);
     bench.note(text);
   }
   check_all(bench, 300000);
@@ -590,10 +621,19 @@ const TestRegistration flood_test("flood", 2000000, test_flood);
 const TestRegistration full_load_test("full_load", 2000000, test_full_load);
 const TestRegistration load_test("load", 2000000, test_load);
 const TestRegistration detect_segment_test("detect_segment", 3000000, [](Bench &b) { test_detection_segment(b, 9.0, 12000); });
-const TestRegistration scurve_ted_test("scurve_ted", 2000000, [](Bench &b) { test_scurve(b, 0); });
-const TestRegistration scurve_ped_test("scurve_ped", 2000000, [](Bench &b) { test_scurve(b, 1); });
-const TestRegistration scurve_fdd_test("scurve_fdd", 2000000, [](Bench &b) { test_scurve(b, 2); });
-const TestRegistration scurve_monitor_test("scurve_monitor", 2000000, [](Bench &b) { test_scurve(b, 3); });
+const TestRegistration scurve_ted_test("scurve_ted", 2000000, [](Bench &b) { test_scurve(b, "scurve_ted", kGmskTed); });
+const TestRegistration scurve_ped_test("scurve_ped", 2000000, [](Bench &b) { test_scurve(b, "scurve_ped", kGmskPed); });
+const TestRegistration scurve_fdd_test("scurve_fdd", 2000000, [](Bench &b) { test_scurve(b, "scurve_fdd", kGmskFdd); });
+const TestRegistration scurve_monitor_test("scurve_monitor", 2000000, [](Bench &b) { test_scurve(b, "scurve_monitor", kGmskMonitor); });
+const TestRegistration scurve_2rc_ted_test("scurve_2rc_ted", 2000000, [](Bench &b) { test_scurve(b, "scurve_2rc_ted", k2rcTed); });
+const TestRegistration scurve_2rc_ped_test("scurve_2rc_ped", 2000000, [](Bench &b) { test_scurve(b, "scurve_2rc_ped", k2rcPed); });
+const TestRegistration scurve_2rc_fdd_test("scurve_2rc_fdd", 2000000, [](Bench &b) { test_scurve(b, "scurve_2rc_fdd", k2rcFdd); });
+const TestRegistration scurve_2rc_monitor_test("scurve_2rc_monitor", 2000000, [](Bench &b) { test_scurve(b, "scurve_2rc_monitor", k2rcMonitor); });
+const TestRegistration scurve_3rc_ted_test("scurve_3rc_ted", 2000000, [](Bench &b) { test_scurve(b, "scurve_3rc_ted", k3rcTed); });
+const TestRegistration scurve_3rc_ped_test("scurve_3rc_ped", 2000000, [](Bench &b) { test_scurve(b, "scurve_3rc_ped", k3rcPed); });
+const TestRegistration scurve_3rc_fdd_test("scurve_3rc_fdd", 2000000, [](Bench &b) { test_scurve(b, "scurve_3rc_fdd", k3rcFdd); });
+const TestRegistration scurve_3rc_monitor_test("scurve_3rc_monitor", 2000000, [](Bench &b) { test_scurve(b, "scurve_3rc_monitor", k3rcMonitor); });
+const TestRegistration scurve_3rc_false_test("scurve_3rc_false", 2000000, [](Bench &b) { test_scurve(b, "scurve_3rc_false", k3rcFalse); });
 const TestRegistration probe_false_crossing_test("probe_false_crossing", 2000000, test_probe_false_crossing);
 
 }  // namespace

@@ -18,7 +18,11 @@ TOP_TB_RUNS := coherent:acquire_12db coherent:acquire_8db coherent:track_12db co
 	coherent:backpressure coherent:soft_reset coherent:reconfigure coherent:flood coherent:full_load \
 	coherent:detect_segment coherent:scurve_ted coherent:scurve_ped coherent:scurve_fdd coherent:scurve_monitor \
 	coherent:probe_false_crossing noncoherent:rates noncoherent:soft_reset noncoherent:reconfigure noncoherent:full_load \
-	noncoherent:scurve_ted noncoherent:scurve_ped noncoherent:scurve_fdd noncoherent:scurve_monitor
+	noncoherent:scurve_ted noncoherent:scurve_ped noncoherent:scurve_fdd noncoherent:scurve_monitor \
+	coherent:scurve_2rc_ted coherent:scurve_2rc_ped coherent:scurve_2rc_fdd coherent:scurve_2rc_monitor \
+	coherent:scurve_3rc_ted coherent:scurve_3rc_ped coherent:scurve_3rc_fdd coherent:scurve_3rc_monitor \
+	coherent:scurve_3rc_false noncoherent:scurve_2rc_ted noncoherent:scurve_2rc_fdd noncoherent:scurve_2rc_monitor \
+	noncoherent:scurve_3rc_ted noncoherent:scurve_3rc_fdd noncoherent:scurve_3rc_monitor
 
 -include $(foreach group,$(TOP_TB_GROUPS),dv/tb/runs_$(group).mk)
 

@@ -34,18 +34,60 @@ struct Detector {
   unsigned select;
   std::string unit;
   std::string units;
-  double scale;       // printed offset units per modulator unit
-  double half_width;  // of the fitted stretch around the crossing, in printed units
-  const char *key;    // analytic slope in the loop file
+  double scale;     // printed offset units per modulator unit
+  const char *key;  // analytic slope in the loop file
   const char *noncoherent_key;
 };
 
 // offsets are printed in input samples (sps 4), radians and cycles per symbol
 const Detector kDetectors[] = {
-    {"ted", 0, "input sample", "input samples", 4.0, 0.4, "kp_ted_sps4", "kp_ted_nc_sps4"},
-    {"ped", 1, "rad", "rad", 1.0, 0.3, "kp_ped", "kp_ped"},
-    {"fdd", 2, "cycle/symbol", "cycles/symbol", 1.0, 0.03, "kp_fdd", "kp_fdd"},
-    {"monitor", 3, "input sample", "input samples", 4.0, 0.4, "kp_monitor_sps4", "kp_monitor_sps4"},
+    {"ted", 0, "input sample", "input samples", 4.0, "kp_ted_sps4", "kp_ted_nc_sps4"},
+    {"ped", 1, "rad", "rad", 1.0, "kp_ped", "kp_ped"},
+    {"fdd", 2, "cycle/symbol", "cycles/symbol", 1.0, "kp_fdd", "kp_fdd"},
+    {"monitor", 3, "input sample", "input samples", 4.0, "kp_monitor_sps4", "kp_monitor_sps4"},
+};
+
+struct Mode {
+  std::string name;
+  int bits_per_symbol;
+  FrequencyPulse pulse;
+  int length;
+  double h;
+};
+
+const Mode kModes[] = {
+    {"gmsk", 1, FrequencyPulse::gaussian, 4, 0.5},
+    {"2rc_h14", 2, FrequencyPulse::rc, 2, 0.25},
+    {"3rc_h12", 2, FrequencyPulse::rc, 3, 0.5},
+};
+
+// One sweep per run, in both builds or the coherent one only. The fit takes the sign change nearest
+// the centre (symbols, radians or cycles per symbol) and the points within the half width of it
+// (printed units). The curve around the false crossing of the 3RC TED is straight over less than
+// 0.2 input samples, so that sweep is fitted over a narrower stretch.
+struct Curve {
+  std::string run;
+  const char *mode;
+  int detector;
+  bool noncoherent;
+  double centre;
+  double half_width;
+};
+
+const Curve kCurves[] = {
+    {"scurve_ted", "gmsk", 0, true, 0.0, 0.4},
+    {"scurve_ped", "gmsk", 1, true, 0.0, 0.3},
+    {"scurve_fdd", "gmsk", 2, true, 0.0, 0.03},
+    {"scurve_monitor", "gmsk", 3, true, 0.0, 0.4},
+    {"scurve_2rc_ted", "2rc_h14", 0, true, 0.0, 0.4},
+    {"scurve_2rc_ped", "2rc_h14", 1, false, 0.0, 0.3},
+    {"scurve_2rc_fdd", "2rc_h14", 2, true, 0.0, 0.03},
+    {"scurve_2rc_monitor", "2rc_h14", 3, true, 0.0, 0.4},
+    {"scurve_3rc_ted", "3rc_h12", 0, true, 0.0, 0.4},
+    {"scurve_3rc_ped", "3rc_h12", 1, false, 0.0, 0.3},
+    {"scurve_3rc_fdd", "3rc_h12", 2, true, 0.0, 0.03},
+    {"scurve_3rc_monitor", "3rc_h12", 3, true, 0.0, 0.4},
+    {"scurve_3rc_false", "3rc_h12", 0, false, 0.40625, 0.08},
 };
 
 const char *const kBuilds[] = {"coherent", "noncoherent"};
@@ -77,8 +119,12 @@ Profile bit_true_profile(const std::string &path) {
   return profile;
 }
 
-CpmSettings signal(unsigned select, double offset, uint64_t seed) {
+CpmSettings signal(const Mode &mode, unsigned select, double offset, uint64_t seed) {
   CpmSettings s;
+  s.bits_per_symbol = mode.bits_per_symbol;
+  s.pulse = mode.pulse;
+  s.length = mode.length;
+  s.h = mode.h;
   s.sps = 0x4000;
   s.seed = seed;
   if (select == 0 || select == 3) s.timing_offset = offset;
@@ -96,9 +142,9 @@ Config open_loop(uint32_t ctrl) {
   return config;
 }
 
-void model_point(const Detector &detector, bool coherent, uint32_t ctrl, const Profile &profile,
+void model_point(const Mode &mode, const Detector &detector, bool coherent, uint32_t ctrl, const Profile &profile,
                  const FloatProfile &float_profile, const LoopSettings &loop, Measured &point) {
-  CpmModulator source(signal(detector.select, point.offset, point.seed));
+  CpmModulator source(signal(mode, detector.select, point.offset, point.seed));
   const Config config = open_loop(ctrl);
   Config probing = config;
   probing.reg[REG_PROBE] = 1 | (detector.select << 1) | uint32_t(point.length << 16);
@@ -152,11 +198,13 @@ struct Fit {
   bool ok = false;
   double crossing = 0.0;
   double slope = 0.0;
+  double residual = 0.0;  // rms about the line, error units
   int used = 0;
 };
 
-// least-squares line through the points within the half width of the sign change nearest zero
-Fit fit(const std::vector<Measured> &points, const Detector &detector, double Measured::*value) {
+// least-squares line through the points within the half width of the sign change nearest the centre
+Fit fit(const std::vector<Measured> &points, const Detector &detector, double centre, double half_width,
+        double Measured::*value) {
   Fit result;
   double guess = 0.0;
   bool found = false;
@@ -164,13 +212,13 @@ Fit fit(const std::vector<Measured> &points, const Detector &detector, double Me
     const double a = points[k].*value, b = points[k + 1].*value;
     if ((a <= 0.0) == (b <= 0.0)) continue;
     const double x = points[k].offset + a / (a - b) * (points[k + 1].offset - points[k].offset);
-    if (!found || std::fabs(x) < std::fabs(guess)) guess = x;
+    if (!found || std::fabs(x - centre) < std::fabs(guess - centre)) guess = x;
     found = true;
   }
   if (!found) return result;
-  const double half = detector.half_width / detector.scale;
+  const double half = half_width / detector.scale;
   double sx = 0, sy = 0, sxx = 0, sxy = 0;
-  int n = 0;
+  std::vector<std::pair<double, double>> used;
   for (const Measured &p : points) {
     if (std::fabs(p.offset - guess) > half) continue;
     const double x = p.offset * detector.scale, y = p.*value;
@@ -178,18 +226,23 @@ Fit fit(const std::vector<Measured> &points, const Detector &detector, double Me
     sy += y;
     sxx += x * x;
     sxy += x * y;
-    ++n;
+    used.emplace_back(x, y);
   }
+  const int n = int(used.size());
   if (n < 3) return result;
   const double slope = (n * sxy - sx * sy) / (n * sxx - sx * sx);
   const double intercept = (sy - slope * sx) / n;
+  double squares = 0.0;
+  for (const auto &[x, y] : used) squares += (y - intercept - slope * x) * (y - intercept - slope * x);
   result.ok = slope != 0.0;
   result.slope = slope;
   result.crossing = -intercept / slope;
+  result.residual = std::sqrt(squares / n);
   result.used = n;
   return result;
 }
 
+// lines "scurve <build>.<run> <detector> ctrl ... sum <n>", keyed by build and run
 std::map<std::string, std::vector<Measured>> read_log(const std::string &path, std::map<std::string, uint32_t> &ctrl,
                                                       std::map<std::string, bool> &verdict) {
   std::ifstream in(path);
@@ -207,14 +260,13 @@ std::map<std::string, std::vector<Measured>> read_log(const std::string &path, s
       continue;
     }
     if (word != "scurve") continue;
-    std::string build, detector, k1, k2, k3, k4, k5, k6;
+    std::string name, detector, k1, k2, k3, k4, k5, k6;
     Measured m;
     std::string ctrl_text;
-    if (!(fields >> build >> detector >> k1 >> ctrl_text >> k2 >> m.offset >> k3 >> m.seed >> k4 >> m.job >> k5 >>
+    if (!(fields >> name >> detector >> k1 >> ctrl_text >> k2 >> m.offset >> k3 >> m.seed >> k4 >> m.job >> k5 >>
           m.length >> k6 >> m.rtl_sum) ||
         k1 != "ctrl" || k2 != "offset" || k3 != "seed" || k4 != "job" || k5 != "length" || k6 != "sum" || m.length == 0)
       throw std::runtime_error("unparsed line in " + path + ": " + line);
-    const std::string name = build + ".scurve_" + detector;
     ctrl[name] = uint32_t(std::stoul(ctrl_text, nullptr, 16));
     m.rtl = double(m.rtl_sum) / double(m.length);
     points[name].push_back(m);
@@ -224,21 +276,28 @@ std::map<std::string, std::vector<Measured>> read_log(const std::string &path, s
 
 double percent(double a, double b) { return 100.0 * (a / b - 1.0); }
 
+struct ModeFiles {
+  Profile profile;
+  FloatProfile float_profile;
+  LoopSettings loop;
+};
+
 // bit-true sums and zero crossings and slopes of one curve
-void compare_curve(const std::string &build, const Detector &detector, std::vector<Measured> &points, uint32_t ctrl,
-                   bool passed_run, const Profile &profile, const FloatProfile &float_profile,
-                   const LoopSettings &loop) {
+void compare_curve(const std::string &build, const Curve &curve, const Mode &mode, std::vector<Measured> &points,
+                   uint32_t ctrl, bool passed_run, const ModeFiles &files) {
+  const Detector &detector = kDetectors[curve.detector];
   const bool coherent = build == "coherent";
-  const std::string name = build + ".scurve_" + detector.name;
+  const std::string name = build + "." + curve.run;
   check(passed_run, name + "_rtl", "top-level run passed (probe sums and decisions bit-exact with the scoreboard)");
   std::sort(points.begin(), points.end(), [](const Measured &a, const Measured &b) { return a.offset < b.offset; });
 
-  std::printf("  %s %s: offset (%s), RTL, bit-true model, double model, mean error per symbol over %llu symbols\n",
-              build.c_str(), detector.name.c_str(), detector.units.c_str(), (unsigned long long)points[0].length);
+  std::printf("  %s %s %s: offset (%s), RTL, bit-true model, double model, mean error per symbol over %llu symbols\n",
+              build.c_str(), mode.name.c_str(), detector.name.c_str(), detector.units.c_str(),
+              (unsigned long long)points[0].length);
   unsigned mismatches = 0;
   unsigned nonzero = 0;
   for (Measured &p : points) {
-    model_point(detector, coherent, ctrl, profile, float_profile, loop, p);
+    model_point(mode, detector, coherent, ctrl, files.profile, files.float_profile, files.loop, p);
     mismatches += p.rtl_sum != p.bit_true_sum;
     nonzero += p.rtl_sum != 0 || p.bit_true_sum != 0 || p.reference != 0.0;
     std::printf("  %9.4f %12.2f %12.2f %12.2f%s\n", p.offset * detector.scale, p.rtl, p.bit_true, p.reference,
@@ -254,51 +313,67 @@ void compare_curve(const std::string &build, const Detector &detector, std::vect
     return;
   }
 
-  const Fit rtl = fit(points, detector, &Measured::rtl);
-  const Fit bit_true = fit(points, detector, &Measured::bit_true);
-  const Fit reference = fit(points, detector, &Measured::reference);
+  const Fit rtl = fit(points, detector, curve.centre, curve.half_width, &Measured::rtl);
+  const Fit bit_true = fit(points, detector, curve.centre, curve.half_width, &Measured::bit_true);
+  const Fit reference = fit(points, detector, curve.centre, curve.half_width, &Measured::reference);
   if (!rtl.ok || !bit_true.ok || !reference.ok) {
     check(false, name, "no zero crossing with three points around it in one of the curves");
     return;
   }
-  const double analytic = loop.number(coherent ? detector.key : detector.noncoherent_key);
-  char detail[400];
+  const double analytic = files.loop.number(coherent ? detector.key : detector.noncoherent_key);
+  char detail[500];
   std::snprintf(detail, sizeof detail,
                 "crossing RTL %+.5f, bit-true %+.5f, double %+.5f %s; slope RTL %.2f, bit-true %.2f, double %.2f per "
-                "%s (loop file %.1f); %d points within %.3f",
+                "%s (loop file %.1f); %d points within %.3f, rms residual RTL %.2f, double %.2f",
                 rtl.crossing, bit_true.crossing, reference.crossing, detector.units.c_str(), rtl.slope, bit_true.slope,
-                reference.slope, detector.unit.c_str(), analytic, rtl.used, detector.half_width);
+                reference.slope, detector.unit.c_str(), analytic, rtl.used, curve.half_width, rtl.residual,
+                reference.residual);
   std::printf("  %s\n", detail);
+
+  // A crossing near an end of the sweep would be fitted from one side only.
+  const double first = points.front().offset * detector.scale, last = points.back().offset * detector.scale;
+  bool inside = true;
+  for (const Fit &f : {rtl, bit_true, reference})
+    inside = inside && f.crossing - curve.half_width >= first && f.crossing + curve.half_width <= last;
+  std::snprintf(detail, sizeof detail, "every fitted crossing at least %.3f %s inside the sweep %+.4f to %+.4f",
+                curve.half_width, detector.units.c_str(), first, last);
+  check(inside, name + "_inside", detail);
 
   // the crossing is compared as a fraction of the fitted half width
   for (const auto &[model_name, model] : {std::pair<const char *, Fit>{"bit_true", bit_true}, {"double", reference}}) {
-    const double crossing = 100.0 * (rtl.crossing - model.crossing) / detector.half_width;
+    const double crossing = 100.0 * (rtl.crossing - model.crossing) / curve.half_width;
     const double slope = percent(rtl.slope, model.slope);
     std::snprintf(detail, sizeof detail, "crossing %+.3f %% of %.3f %s, slope %+.3f %%, limit %.0f %%", crossing,
-                  detector.half_width, detector.units.c_str(), slope, 100.0 * kLimit);
+                  curve.half_width, detector.units.c_str(), slope, 100.0 * kLimit);
     check(std::fabs(crossing) <= 100.0 * kLimit && std::fabs(slope) <= 100.0 * kLimit, name + "_" + model_name,
           detail);
   }
 }
 
 void compare(const std::string &log_path) {
-  const Profile profile = bit_true_profile(cases_dir + "/profile_gmsk.txt");
-  const FloatProfile float_profile = load_float_profile(cases_dir + "/profile_gmsk.txt");
-  const LoopSettings loop(cases_dir + "/loop_gmsk.txt");
+  std::map<std::string, ModeFiles> files;
+  for (const Mode &mode : kModes) {
+    const std::string profile = cases_dir + "/profile_" + mode.name + ".txt";
+    files.emplace(mode.name, ModeFiles{bit_true_profile(profile), load_float_profile(profile),
+                                       LoopSettings(cases_dir + "/loop_" + mode.name + ".txt")});
+  }
   std::map<std::string, uint32_t> ctrl;
   std::map<std::string, bool> verdict;
   auto measured = read_log(log_path, ctrl, verdict);
 
   for (const std::string build : kBuilds)
-    for (const Detector &detector : kDetectors) {
-      const std::string name = build + ".scurve_" + detector.name;
+    for (const Curve &curve : kCurves) {
+      if (build == "noncoherent" && !curve.noncoherent) continue;
+      const Mode &mode = *std::find_if(std::begin(kModes), std::end(kModes),
+                                       [&curve](const Mode &m) { return m.name == curve.mode; });
+      const std::string name = build + "." + curve.run;
       auto found = measured.find(name);
       if (found == measured.end() || found->second.size() < 5) {
         check(false, name, "fewer than five RTL points in " + log_path);
         continue;
       }
-      compare_curve(build, detector, found->second, ctrl[name], verdict.count(name) && verdict[name], profile,
-                    float_profile, loop);
+      compare_curve(build, curve, mode, found->second, ctrl[name], verdict.count(name) && verdict[name],
+                    files.at(mode.name));
     }
 }
 
