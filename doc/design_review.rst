@@ -113,11 +113,13 @@ no test covers a case or part of one, the row says so.
      - medium
      - The probe freezes the monitor. The monitor ignores errors for the loop
        delay and the window has a minimum.
-     - ``unit-loops`` probe freeze and minimum window, and ``test-top``
+     - ``unit-loops`` probe freeze and minimum window, ``test-top``
        ``probe_false_crossing``, which probes the false TED crossing of the
-       3RC profile at one point. ``target-scurves`` measures the S-curves of
-       GMSK only, in both builds. No test measures the S-curves of the quaternary modes or
-       their false crossings.
+       3RC profile at one point, and ``target-scurves``, which measures the
+       S-curves of all three modes in both builds (the PED in the coherent
+       build) and sweeps the 3RC false crossing open loop on the RTL
+       (``scurve_3rc_false``). The noncoherent 3RC TED's second crossing is
+       not measured.
    * - 9
      - One 64-bit bank per store delivers 256 bits a slot against thousands of
        bits a job needs.
