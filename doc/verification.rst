@@ -189,9 +189,9 @@ interrupted lock-monitor runs    a loss run of three windows in tracking cut    
 false lock on the RTL            the twenty 3RC runs of ``target-false-lock``    ``target-false-lock-rtl``
                                  with the loop file's monitor settings, ten
                                  channels per simulation, both builds
-open-loop S-curves               TED, PED, FDD and monitor TED of every mode and ``target-scurves``
-                                 the 3RC false crossing through the probe,
-                                 sixteen offsets each, probe sums equal
+open-loop S-curves               TED, PED, FDD and monitor TED of every mode,    ``target-scurves``
+                                 and the 3RC false crossing, through the
+                                 probe, sixteen offsets each, probe sums equal
                                  to the bit-true model, zero crossing and slope
                                  within 5 % of the double-precision model, both
                                  builds
