@@ -43,8 +43,8 @@ top-tb-sim-list:
 	@test -f $(TOP_TB_SIM_F) || { echo "test-top: file list $(TOP_TB_SIM_F) is missing"; exit 1; }
 
 
-# Every top-level simulation runs once, on the harness with line and cover-point coverage, which
-# checks the run and writes its coverage database. The plain harness above is only built on demand.
+# Every top-level simulation runs once. Most run on the harness with line and cover-point coverage,
+# which checks the run and writes its coverage database, and the longest on the plain harness above.
 COVERAGE_DIR := build/coverage
 COVERAGE_DATA := $(COVERAGE_DIR)/data
 COVERAGE_TOP_SOURCES := $(TOP_TB_SOURCES) dv/coverage/coverage_dump.cpp
