@@ -51,7 +51,7 @@ synth-unit:
 #   pg_bmu (78,185)                          pg_bmu_project, one of four, and
 #                                            pg_bmu at one branch end, two
 #                                            projections and one channel and
-#                                            profile of configuration (21,312)
+#                                            profile of configuration (19,151)
 #   pg_viterbi (53,772)                      pg_vit_acs, pg_vit_best, and pg_viterbi
 #                                            at two ending states a cycle (eight
 #                                            states) and two channels and profiles
@@ -61,15 +61,15 @@ synth-unit:
 #                                            pg_det_lock_stats at two of its four
 #                                            projections (25,193; 34,185 whole)
 #   pg_loop_filters (108,666)                pg_loop_gain, one of four, and
-#                                            pg_lock_monitor (47,240) at four
-#                                            channels (19,627)
+#                                            pg_lock_monitor (49,246) at four
+#                                            channels (20,838)
 #   pg_apb_regs (174,893)                    pg_apb_channel, one of sixteen, and
 #                                            pg_admission whole (22,438)
 #   pg_front_end (119,055)                   pg_nco_derotator at two of its four
 #                                            lanes (about 45,000 cells at four),
 #                                            pg_farrow (55,108) at two outputs,
 #                                            a 7-sample line, two history rows
-#                                            and two job slots (29,311)
+#                                            and two job slots (26,853)
 #   pg_mf_bank (about 380,000)               pg_mf_line_ram, one of its four line
 #                                            banks (21,384), and one pg_mf_lane
 #                                            (89,881) at 6 taps (27,078)
