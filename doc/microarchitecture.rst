@@ -228,7 +228,7 @@ bad window that would take it to ``B`` ends tracking and clears it.
 Layout sizes
 ------------
 
-Units too large to route whole here have size parameters used only by their
+Units too large to route whole on a machine of 24 GB have size parameters used only by their
 layout blocks. Every default is the shipped size, and only the defaults are
 built into the product.
 
