@@ -1182,17 +1182,21 @@ The runs below used the RTL of the unit netlists, ``GATE_INIT_SEED`` 1 and 16
 reset cycles, on a machine shared with other jobs. Memory is the peak
 resident size in GiB, and for the compile that of the largest compiler
 process. The synthesis time is that of the netlists in the row, from the
-synthesis step of the flow alone. The loop-filter rows (the unit contains
-the lock monitor), the register-file and filter-bank rows, and the last three
+synthesis step of the flow alone. The first five coherent rows (the
+scheduler with the egress, the ingress, the Viterbi unit with the branch
+metric unit, the front end and the error detectors) are on the present RTL,
+with ``GATE_TRAFFIC_FLOOR_WINDOWS=2``, ``GATE_TRAFFIC_LOSS_WINDOWS=2`` and
+``GATE_UNIT_CAP`` at 5 GB. The loop-filter rows (the unit contains the lock
+monitor), the register-file and filter-bank rows, and the last three
 noncoherent rows (the phase reference, the error detectors and the register
 file) are on the RTL with the floor run and the loss run and the model that
-has them, with ``GATE_TRAFFIC_FLOOR_WINDOWS=2`` and
-``GATE_TRAFFIC_LOSS_WINDOWS=2``. The coherent register-file and filter-bank
-rows and the last three noncoherent rows ran with ``GATE_UNIT_CAP`` at 5 GB,
-and the synthesis times of those coherent rows include the flow's timing
-step. The other rows are on the RTL before the lock rules,
-with both fields 0. Every run passed: every output word of both
-channels equal to the model (276 beats in the coherent build, 745 in the
+has them, also with both fields at 2. The coherent register-file and
+filter-bank rows and the last three noncoherent rows ran with
+``GATE_UNIT_CAP`` at 5 GB, and the synthesis times of those coherent rows
+include the flow's timing step. The first two noncoherent rows (``pg_viterbi``
+with its phase reference as RTL, and ``pg_bmu``) remain on the RTL before the
+lock rules, with both fields 0 and the 3 GB limit. Every run passed: every
+output word of both channels equal to the model (276 beats in the coherent build, 745 in the
 noncoherent build), the lock state and counters equal to the model, and no
 dropped input.
 
@@ -1209,38 +1213,38 @@ dropped input.
    * - coherent
      - ``pg_scheduler``, ``pg_egress``
      - 44,069
-     - 98 s, 0.36
-     - 69 s, 0.90
-     - 83 s at ``-O1``, 0.55
-     - 5 s (186,822)
+     - 101 s, 0.24
+     - 68 s, 0.90
+     - 52 s, 0.52
+     - 42 s (186,828)
    * - coherent
      - ``pg_ingress``
      - 59,155
-     - 68 s, 0.45
-     - 81 s, 1.09
-     - 31 s, 0.52
-     - 29 s (186,822)
+     - 91 s, 0.21
+     - 91 s, 1.09
+     - 38 s, 0.52
+     - 39 s (186,828)
    * - coherent
      - ``pg_viterbi``, ``pg_bmu``
      - 128,407
-     - 264 s, 0.55
-     - 203 s, 2.50
-     - 57 s, 0.50
-     - 58 s (186,822)
+     - 304 s, 0.33
+     - 329 s, 2.50
+     - 68 s, 0.50
+     - 100 s (186,828)
    * - coherent
      - ``pg_front_end``
      - 122,326
-     - 312 s, 0.66
-     - 236 s, 2.40
+     - 349 s, 0.44
+     - 325 s, 2.40
      - 66 s, 0.49
-     - 59 s (186,822)
+     - 113 s (186,828)
    * - coherent
      - ``pg_error_detectors``
      - 139,073
-     - 383 s, 0.72
-     - 349 s, 2.81
-     - 70 s, 0.50
-     - 53 s (186,822)
+     - 461 s, 0.41
+     - 449 s, 2.81
+     - 82 s, 0.50
+     - 234 s (186,828)
    * - coherent
      - ``pg_loop_filters`` with ``pg_lock_monitor``
      - 118,947
