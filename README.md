@@ -85,12 +85,12 @@ been measured, and checks that fail, are listed under known issues.
 
 | figure | result | target |
 |---|---|---|
-| unit tests | ingress 6, egress 4, scheduler 6, register file 12, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 34 in each build, with every false-lock, loss and floor run reached by the random scenarios, model operators 1,242, coefficients and double-precision model 33, including `hold_3rc_nc`, `hold_2rc_nc` and `hold_2rc` | `make test` |
+| unit tests | ingress 6, egress 4, scheduler 6, register file 24, front end 30, filter bank 100,011 per seed, Viterbi engine about 191,000 per seed in each build, detectors, loops and monitor 35 in each build, with every false-lock, loss and floor run reached by the random scenarios, model operators 1,242, coefficients and double-precision model 33, including `hold_3rc_nc`, `hold_2rc_nc` and `hold_2rc` | `make test` |
 | acquisition, 40 seeded GMSK runs at Es/N0 10 dB from a quarter of the symbol rate, B_nu T_s = 5e-3 (38 required) | RTL: 40 of 40 in the coherent build and 40 of 40 in the noncoherent build, every channel bit-exact against the bit-true model. Double-precision model: 39 of 40 and 40 of 40 | `make target-acquisition`, `make unit-signal` |
 | acquisition and lock at the top level, both builds | `acquire_12db`, `acquire_8db`, four noise-only GMSK channels of 50,000 jobs each (200,000 in all) that never reach tracking and re-seed at most once per W + 9 jobs, twelve noise-only 3RC channels for 200,000 symbols each in four segments that never reach tracking, a frequency step and a coherent phase step reported as loss within 2 W + 9 jobs and re-acquired, acquisition from 0.5 times the symbol rate and no lock from 1.0, all passing with neighbours bit-exact | `make test-top` |
 | quaternary acquisition, 20 runs from 1e-3 cycles per symbol at 20 dB (double-precision model) | coherent 3RC 19 of 20 (19 required), noncoherent 3RC 18 of 20 (17 required), noncoherent 2RC 20 of 20 (19 required); noise-only 3RC never reaches tracking in either build | `make unit-signal` |
 | detection loss at BER 1e-4 (GMSK, two pulses, B_tau T_s = 1e-3, B_theta T_s = 1e-2) | 0.000 dB: Es/N0 9.305 dB for the RTL's bit-true model and for the double-precision model; an RTL segment of 143,264 symbols matches the bit-true model word for word (limit 0.3 dB) | `make target-detection-loss` |
-| open-loop S-curves on the RTL through the probe, GMSK | coherent TED, PED, FDD and monitor TED, noncoherent TED, FDD and monitor TED: probe sums identical to the bit-true model, zero crossings within 0.91 % of the half-width and slopes within 1.87 % of the double-precision model (limit 5 %), the worst the noncoherent monitor TED and every other within 0.04 %. The noncoherent PED probe reads zero, as specified | `make target-scurves` |
+| open-loop S-curves on the RTL through the probe, every mode | TED, FDD and monitor TED of GMSK, 2RC and 3RC in both builds, the PED in the coherent build, and the false TED crossing of 3RC (1.595 input samples, 0.399 symbol): probe sums identical to the bit-true model, zero crossings and slopes within 5 % of the double-precision model. The widest gap is the noncoherent 3RC monitor TED, 3.6 % in slope, from the double-precision model's noncoherent branch choices near ties, and every coherent curve is within 0.04 %. The noncoherent PED probe reads zero, as specified | `make target-scurves` |
 | false lock, quaternary 3RC, B_tau T_s = 5e-3, Es/N0 12 dB (19 of 20 required in each build) | bit-true model and RTL, every run bit-exact: 20 of 20 in the coherent build and 19 of 20 in the noncoherent build (9117 late, locked by symbol 32,808 after two floor re-seeds). Without the floor the noncoherent build gave 18 of 20 (9105 not locked, 9117 late) | `make target-false-lock`, `make target-false-lock-rtl` |
 | loss of lock after a run of bad windows, quaternary BER runs (test seed 1) | coherent 2RC at 10 dB with a run of two windows: one lock and no loss on each of six channels, all tracking at the end (with one window: 2 to 6 locks and 2 to 5 losses per channel, and channel 5 outside tracking at the end); at 12 dB one lock and no loss each (before, 1 to 3 locks). 3RC and noncoherent 2RC, which keep a run of one window, unchanged. Double-precision model on tuning seeds: coherent 2RC false losses in tracking from 106 in 3,491 windows to 4 in 4,860 at 10 dB | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`), `make signal-lock-rules` |
 | quaternary BER against the double-precision model on the same input, 10 and 12 dB, every channel counted | coherent 2RC 1.038e-2 and 1.479e-3 (1.043e-2 and 1.459e-3 with a loss run of one window); coherent 3RC 5.05e-3 and 9.41e-4 (5.06e-3 and 9.26e-4); noncoherent 2RC 1.375e-2 and 2.10e-3 (1.390e-2 and 2.15e-3); noncoherent 3RC 6.28e-3 and 1.04e-3 (6.36e-3 and 9.96e-4); every channel bit-exact | `make test-top` (`ber_2rc_h14`, `ber_3rc_h12`) |
@@ -109,10 +109,10 @@ been measured, and checks that fail, are listed under known issues.
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.50 % of lines, 97.91 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | coherent build, on the RTL before the floor and loss runs and the size parameters of `pg_viterbi`, `pg_apb_regs`, `pg_error_detectors`, `pg_ingress` and `pg_lock_monitor`, whose defaults are proven unchanged: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane; 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build on the RTL before the floor and loss runs: 1,347,368 cells, 180,389.1 um2 including 19 macros (9,565.4 um2), WNS +256.6 ps and no violating endpoint, the worst in a filter lane's adder tree; 48 min and 5.1 GB. With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
-| layout | 9 of 23 blocks pass at both corners with every net routed and no DRC violation, among them `pg_farrow_reduced` with the Farrow's whole interpolation pipeline at +104.1 ps WC setup; the others did not finish, miss timing or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
-| netlist from X in Icarus | full-size coherent netlist (same RTL as the synthesis row): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
+| layout | 11 of 23 blocks pass at both corners with every net routed and no DRC violation, among them `pg_farrow_reduced` with the Farrow's whole interpolation pipeline at +104.1 ps WC setup; the others did not finish, miss timing or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
+| netlist from X in Icarus | full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes, the detector split and the gating of `m_axis_tvalid` with the reset): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
-| unit netlists inside the RTL top, bit-exact | Verilator with the functional cell models, every flop, latch and RAM word from a random start, GMSK and quaternary 2RC channels through acquisition into tracking, every output word, the lock state and the lock counters equal to the bit-true model: at gate level in passing runs are, in the coherent build, `pg_scheduler` with `pg_egress`, `pg_ingress`, `pg_viterbi` with `pg_bmu`, `pg_front_end`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor`, `pg_apb_regs` (its channel blocks as RTL), `pg_apb_channel` (all sixteen), `pg_mf_lane` (all three) and `pg_mf_bank` (its lanes as RTL), so every unit of the coherent build, and in the noncoherent build `pg_viterbi` (its phase reference as RTL), `pg_bmu` and `pg_loop_filters` with `pg_lock_monitor`; 44,069 to 139,073 cells a run (see the verification chapter, Unit netlists in the RTL top) | `make gate-units` |
+| unit netlists inside the RTL top, bit-exact | Verilator with the functional cell models, every flop, latch and RAM word from a random start, GMSK and quaternary 2RC channels through acquisition into tracking, every output word, the lock state and the lock counters equal to the bit-true model: at gate level in passing runs are, in the coherent build, `pg_scheduler` with `pg_egress`, `pg_ingress`, `pg_viterbi` with `pg_bmu`, `pg_front_end`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor`, `pg_apb_regs` (its channel blocks as RTL), `pg_apb_channel` (all sixteen), `pg_mf_lane` (all three) and `pg_mf_bank` (its lanes as RTL), so every unit of the coherent build, and in the noncoherent build `pg_viterbi` (its phase reference as RTL), the phase reference `pg_vit_reference` alone, `pg_bmu`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor` and `pg_apb_regs` (its channel blocks, the same RTL in both builds, as RTL), so every unit whose RTL differs between the builds; 44,069 to 144,035 cells a run (see the verification chapter, Unit netlists in the RTL top) | `make gate-units` |
 
 Unit synthesis at the slow corner and 600 MHz before placement, from
 `make synth-unit UNIT=name`, with the array multipliers used before the flow
@@ -146,19 +146,19 @@ pins are timed.
 `syn/config.mk` and `syn/constraints.sdc` at 600 MHz, and `make pnr-report`
 prints routed nets, router DRC violations and setup and hold slack at the
 slow (WC) and fast (BC) corners from the flow's reports. The whole design and
-the units above about 40,000 cells are too large to route here, so they are
+the units above about 40,000 cells are too large to route on a machine of 24 GB, so they are
 run through their repeated sub-blocks. Slack is in ps.
 
 | block | run as | cells | DRC | WC setup, hold | BC setup, hold | result |
 |---|---|---|---|---|---|---|
 | `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 9,740 | 0 | 6.2, 27.1 | 346.8, 13.7 | pass on the present RTL with `REF_FLOOR` and the new `LOCK_WINDOW` fields (20 min, 3.8 GB) |
-| `pg_bmu_project` | one of four in `pg_bmu` | 7,649 | 0 | 11.0, 40.4 | 596.7, 9.3 | pass |
+| `pg_bmu_project` | one of four in `pg_bmu` | 7,649 | 0 | 11.0, 40.4 | 596.7, 9.3 | pass on the present RTL |
 | `pg_vit_best` | whole, in `pg_viterbi` | 1,165 | 0 | 365.5, 44.9 | 779.4, 25.1 | pass on the present RTL (5 min, 1.3 GB) |
 | `pg_det_project` | one of ten in `pg_error_detectors` | 4,843 | 0 | 147.6, 41.2 | 945.5, 20.7 | pass on the present RTL (24 min, 2.1 GB) |
 | `pg_loop_gain` | one of four in `pg_loop_filters` | 3,846 | 0 | 103.2, 68.5 | 656.3, 37.3 | pass on the present RTL (19 min, 3.0 GB) |
-| `pg_scheduler` | whole | 19,086 | 0 | 114.8, 26.9 | 665.5, 15.6 | pass with the clock pin on M6 (67 min, 7.4 GB), on the RTL before the channel configuration grew by 57 bits, which the scheduler leaves unused |
-| `pg_ingress_write_queue` | whole, in `pg_ingress` | | | | | not finished |
-| `pg_det_queue` | whole (8 entries of 486 bits) | | | | | not finished |
+| `pg_scheduler` | whole | 19,086 | 0 | 114.8, 26.9 | 665.5, 15.6 | pass with the clock pin on M6 (67 min, 7.4 GB), on the RTL before the channel configuration grew by the false-lock band, the gain schedule, the refinement limit and the floor and loss fields, which the scheduler leaves unused |
+| `pg_ingress_write_queue` | whole, in `pg_ingress` | about 20,000 | | | | not finished: both runs of this tree were stopped before detailed routing to free the machine, and an earlier run did not finish |
+| `pg_det_queue` | whole (8 entries of 486 bits) | 19,346 | 0 | 315.6, 58.3 | 698.9, 28.0 | pass on the present RTL. Its detailed routing stopped at a 6 GB cap with four threads and was resumed from global routing with two (42 min for the resumed part, 6.5 GB) |
 | `pg_egress` | whole | 27,853 | | | | not finished |
 | `pg_det_lock_stats` | at two of its four projections (`Y_W` 19, `SUM_W` 22) | 25,193 | | | | not run at this size. Whole (34,185 cells with its four projections) its first attempt stopped at its 10 GB address-space cap in detailed routing after 38 min (9.5 GB resident) |
 | `pg_vit_acs` | whole, in `pg_viterbi` | 22,511 | 0 | -4.8, 42.6 | 592.8, 27.6 | fail in its second attempt, every net routed, on the present RTL before Booth mapping, which this unit does not use (45 min, 6.8 GB). The failing path starts at the input `start_state_s1`, which selects the old metric of every branch and fans out through three buffers to about 130 loads after its input budget of 30 % of the period. The first attempt stopped at its 5 GB cap in detailed routing |
@@ -169,8 +169,8 @@ run through their repeated sub-blocks. Slack is in ps.
 | `pg_viterbi_reduced` | `pg_viterbi` at two ending states a cycle (eight states) and two channels and profiles of configuration | 22,580 | | | | not run |
 | `pg_apb_regs_reduced` | `pg_apb_regs` at two channels and one profile | 35,394 | | | | not run |
 | `pg_ingress_reduced` | `pg_ingress` at eight channels and four write-queue words | 26,938 | | | | not run |
-| `pg_lock_monitor_reduced` | `pg_lock_monitor` (49,246 cells) at four channels | 20,838 | 0 | 386.9, 28.9 | 757.2, 15.0 | pass on the present RTL with the floor and loss runs (43 min, 6.7 GB) |
-| `pg_sample_fifo` | whole, in `pg_ingress` | 10,090 | 0 | 509.4, 0.2 | 572.9, -14.1 | fail in its first attempt, every net routed (36 min, 6.4 GB): BC hold from the write-data inputs, with their minimum input delay of 20 ps, straight to the data pins of the RAM macros (TNS -2,904.1 ps). The cause: the clock tree of the reference register grows about 25 ps faster at BC once wires are routed, while the macros' clock branch of delay buffers barely changes, so the input hold margin of +16.7 ps at clock tree synthesis is lost after it. The second attempt repairs hold again after global routing with a 30 ps margin for this block alone (`syn/config.mk`), which reached +7.3 ps after legalization in a trial on global routing; not yet routed |
+| `pg_lock_monitor_reduced` | `pg_lock_monitor` (49,246 cells) at four channels | 20,838 | 0 | 386.9, 28.9 | 757.2, 15.0 | pass with the floor and loss runs (43 min, 6.7 GB), on the RTL before the lock monitor was split into three files, which eqy proved equivalent at four and sixteen channels in both builds |
+| `pg_sample_fifo` | whole, in `pg_ingress` | 10,850 | 0 | 510.7, 53.3 | 573.0, 12.8 | pass in its second attempt on the present RTL, with hold repaired again after global routing with a 30 ps margin for this block alone (`syn/config.mk`), which added 498 hold buffers. Its detailed routing stopped at an 8 GB cap with four threads and was resumed from global routing with two (49 min for the resumed part, 6.2 GB). The first attempt missed BC hold by 14.1 ps from the write-data inputs to the RAM macros, because the clock tree of the reference register grows about 25 ps faster at BC once wires are routed while the macros' clock branch of delay buffers barely changes |
 | `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
 
 `pg_farrow`, `pg_mf_lane`, `pg_profile_store`, `pg_bmu`, `pg_viterbi`,
@@ -202,15 +202,20 @@ Checked against the release rule of the requirements:
 
 | rule | state |
 |---|---|
-| every feature built | met. Every unit and mode of the requirements runs at the top level in both builds |
-| no known data corruption or hang | met on the known-issues list. Every listed failure is a missed figure or a bound that a test measures, and every channel of every test is bit-exact against the bit-true model. A channel whose input stops holds its last samples until input resumes |
-| targets measured | detection loss, GMSK acquisition, false lock, isolation, S-curves and the service bound are met. Quaternary acquisition from a quarter of the symbol rate is missed and listed |
-| `make pnr` for every block | not met: 9 of 23 blocks pass |
-| synthesized netlist in one top-level test | met unit by unit for every unit of the coherent build (`make gate-units`). The units that differ in the noncoherent build have run at gate level except the per-state phase reference of `pg_viterbi` and `pg_error_detectors` |
+| every feature built | met. Every unit and mode of the requirements runs at the top level in both builds. The filter bank has 120 real multipliers, which the microarchitecture reads as the 128 allowed less the 8 that would not make a whole lane |
+| no known data corruption or hang | met on the known-issues list. Every channel of every test is bit-exact against the bit-true model. A listed lock failure (a late lock or a wait at a timing false point of noncoherent 3RC at 10 dB) keeps the channel running, judged every window and re-seeded by the monitor, and a commit or soft reset restarts it. Samples of a channel whose input stops are held until input resumes |
+| targets measured | detection loss (the BER curve from the bit-true model, which an RTL segment of 143,264 symbols matches word for word), GMSK acquisition, false lock, isolation and the service bound are met. Quaternary acquisition from a quarter of the symbol rate is missed and listed |
+| correctness properties | S-curves of every detector of both builds within 5 % (`make target-scurves`). Path metrics proven not to overflow at 2, 4 and 8 states, and at 16 states as per-state lemmas whose induction over symbols is argued by hand (listed). NCO wrap checked bit-exact in `make unit-front-end`. Service bound proven at four channels |
+| `make pnr` for every block | not met: 11 of 23 blocks pass, three of them on earlier RTL, and the top-level logic of four units lies in no block (listed) |
+| synthesized netlist in one top-level test | met unit by unit (`make gate-units`): every unit of the coherent build, and every unit whose RTL differs in the noncoherent build, has passed inside the RTL top at gate level, bit-exact against the bit-true model, the noncoherent `pg_viterbi` and `pg_bmu` runs on the RTL before the floor and loss runs. The full-size netlist has not been simulated, because it does not fit a gate-level simulation beside other work on a machine of 24 GB (listed) |
+| netlist from X in Icarus leaves reset with every control output known | met on the full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes and the detector split), not run on the present RTL or in the noncoherent build. Its compile takes 12.4 GB, so it needs the machine alone |
+| full-size synthesis meets 600 MHz before placement | met in both builds on the RTL before the floor and loss runs. On the present RTL only the changed unit was synthesized (`pg_lock_monitor`, +645.5 ps) |
+| RTL rules of the deliverable | every RTL file is as Verible formats it (`make lint`), and no file holds more than about 600 lines of logic since the lock monitor was split into three files, proven equivalent by eqy in both builds at 4 and 16 channels |
 
-Release 1.0 is therefore not declared. The lines that keep it back are the
-layout of the blocks that have not passed and the unit netlists that have
-not run at gate level, both listed below.
+Release 1.0 is therefore not declared. The lines that keep it back are
+the layout of the blocks that have not passed and of the logic that lies
+in no block, and the full-size synthesis and the netlist from X, which
+have not run on the present RTL. Each is listed below.
 
 ## Known issues
 
@@ -228,9 +233,11 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, (a tuning run of the double-precision model that is not kept as a make target), against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol in the coherent build and 3e-3 in the noncoherent build, figures of an earlier tree that `make signal-tuning-3rc` remeasures (on the present tree coherent 3RC acquires from 1e-2 in 69 of 80 runs at 20 dB and 67 of 80 at 12 dB). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (a tuning run of the double-precision model that is not kept as a make target) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
-| Layout passes for 9 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_apb_channel`, `pg_lock_monitor_reduced`, `pg_vit_best`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, `pg_bmu_reduced` on the RTL before the floor and loss fields, which it leaves unused, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by 61 bits, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_egress` did not finish in either of two attempts. `pg_ingress_write_queue` and `pg_det_queue` did not finish. `pg_sample_fifo` routes with no DRC violation in its first attempt but misses BC hold by 14.1 ps from its write-data inputs to the RAM macros, and its second attempt with hold repaired after global routing was not run to the end. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the six reduced blocks not listed above were not run, because one layout runs at a time within memory and about 30,000 cells route in an hour here. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
+| Layout passes for 11 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_sample_fifo`, `pg_det_queue`, `pg_apb_channel`, `pg_vit_best`, `pg_bmu_project`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, `pg_lock_monitor_reduced` on the RTL before the lock monitor was split into three files (proven equivalent), `pg_bmu_reduced` on the RTL before the floor and loss fields, which it leaves unused, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by the false-lock band, the gain schedule, the refinement limit and the floor and loss fields, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_sample_fifo` passes on the present RTL in its second attempt, with hold repaired again after global routing. `pg_egress` did not finish in either of two attempts, and its cause has not been found. `pg_ingress_write_queue` has not finished. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the six reduced blocks not listed above were not run, because one layout runs at a time within memory and a block of about 20,000 cells takes 45 to 60 minutes of routing with two threads. Detailed routing with four threads needed about a quarter more memory than with two (`pg_sample_fifo` over 8 GB against 6.4 GB). The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
+| Full-size synthesis has not run on the present RTL (`make synth`, `make synth BUILD=noncoherent`) | Both builds met 600 MHz before placement on the RTL before the floor and loss runs (+280.5 ps and +256.6 ps). Since then the lock monitor and the channel configuration grew, and only the lock monitor was synthesized again (49,246 cells, +645.5 ps). The runs take 3.0 to 5.1 GB and 34 to 48 minutes, and the memory went to layout blocks instead |
+| The netlist from X has not run on the present RTL or in the noncoherent build (`make gate-x`) | It passed on the full-size coherent netlist of an earlier RTL (1,179,026 cells), before the control fixes, the detector split and the gating of `m_axis_tvalid` with the reset, which is an output that the check watches. Its Icarus compile takes 12.4 GB, so it needs the machine without a layout beside it |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
-| Some noncoherent units have not passed at gate level inside the RTL top (`make gate-units`) | The per-state phase reference of the noncoherent `pg_viterbi`, the noncoherent `pg_error_detectors` and the noncoherent register file were not run. Translation takes about 20 kB a cell, so a run fits about 140,000 cells under a 3 GB limit and about 240,000 under 5 GB |
+| Some unit-netlist runs inside the RTL top are on the RTL before the floor and loss runs (`make gate-units`) | The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are on the RTL before the floor and loss runs, with both fields 0. Every coherent run and the other noncoherent runs are on the RTL with them. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Translation takes about 20 kB a cell, so a run fits about 240,000 cells under a 5 GB limit |
 | For GMSK the noncoherent TED and the monitor TED cross zero at a delay of about -0.05 symbol (`make target-scurves`) | The coherent TED crosses at zero. The bit-true and double-precision models agree, so this is the specified detector, and a noncoherent channel tracks about 0.05 symbol from the coherent timing point. Its cost is inside the noncoherent BER figures above |
 | A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word. They are processed when input resumes, and a soft reset or a commit that starts a new context discards them |
 | The size parameters of the layout blocks are proven to leave the shipped build unchanged except in four units (verification chapter, Layout size parameters) | The noncoherent `pg_bmu` proof was undecided after 20 minutes, the noncoherent `pg_viterbi` proof ran out of its 2 GB cap with 24,042 of 26,314 points proven and none failed, the noncoherent `pg_apb_regs` was not checked, and `pg_profile_store` was checked by random writes and reads only. Every unit bench and top-level test runs at the shipped sizes, bit-exact against the bit-true model in both builds |
