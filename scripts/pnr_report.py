@@ -107,7 +107,7 @@ def sdc_delays(path, values, errors):
 
 def block_result(build, block):
     errors = []
-    root = build / f"pnr-{block}"
+    root = build / block
     files = {
         "summary": root / "signoff_timing.txt",
         "drc_report": root / "reports" / PLATFORM / block / "base" / "5_route_drc.rpt",

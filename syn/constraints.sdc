@@ -1,16 +1,32 @@
 set clk_period 1666
-set input_max [expr {0.30 * $clk_period}]
+set setup_uncertainty 40
+set hold_uncertainty 10
+
+# Blocks are laid out one at a time, so the budgets of the two sides of a port
+# between blocks must add up to the whole path. The driver's output maximum
+# and the receiver's input maximum together cover the period, which leaves
+# each side half the period less the uncertainty and gives the 40 ps between
+# them to the wire and skew between blocks. For hold, the driver must keep its
+# output for the input minimum that the receiver assumes.
+set input_max [expr {0.50 * $clk_period}]
+set output_max [expr {0.50 * $clk_period}]
 set input_min 20
-set output_max [expr {0.30 * $clk_period}]
-set output_min 20
+set output_min [expr {-$input_min}]
+
+if {$input_max + $output_max < $clk_period - $setup_uncertainty} {
+  error "constraints.sdc: input and output maximum delays leave a path between blocks unchecked"
+}
+if {$input_min + $output_min > $hold_uncertainty} {
+  error "constraints.sdc: input and output minimum delays leave a hold window unchecked"
+}
 
 create_clock -name clk -period $clk_period [get_ports clk]
 # Setup uncertainty covers cycle jitter and the skew not yet built before
 # clock tree synthesis. A hold check compares one edge with itself, so it
 # sees no jitter, and after clock tree synthesis the skew is in the
 # propagated clock, which leaves a smaller hold margin.
-set_clock_uncertainty -setup 40 [get_clocks clk]
-set_clock_uncertainty -hold 10 [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # Every port faces a flop of a neighbouring unit on the same clock tree, so
 # the port budgets are taken from the clock arrival at a flop of this block.
@@ -25,17 +41,21 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
 }
 
-# port budgets
-set_input_delay -max $input_max -clock clk {*}$reference_args [all_inputs -no_clocks]
-set_input_delay -min $input_min -clock clk {*}$reference_args [all_inputs -no_clocks]
+# port budgets, drive and load
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $input_max -clock clk {*}$reference_args $data_inputs
+set_input_delay -min $input_min -clock clk {*}$reference_args $data_inputs
 set_output_delay -max $output_max -clock clk {*}$reference_args [all_outputs]
 set_output_delay -min $output_min -clock clk {*}$reference_args [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.898 [all_outputs]
 
-# rst_n is asserted asynchronously and released through pg_reset_sync, so its
-# paths to asynchronous reset pins are not timed. Where it also gates a
-# handshake (TVALID, TREADY, PREADY), that path is timed with the port budget.
+# Where rst_n is the raw pin, only its paths into the two synchronizer flops
+# are false. Every other block gets rst_n from the synchronizer, released on a
+# clock edge, so it is an input like any other, and recovery and removal at
+# its asynchronous pins are timed against the same budgets.
 set reset_ports [get_ports -quiet rst_n]
-set reset_pins [all_registers -async_pins]
-if {[llength $reset_ports] > 0 && [llength $reset_pins] > 0} {
-  set_false_path -from $reset_ports -to $reset_pins
+set sync_flops [get_cells -quiet -hierarchical {*reset_meta_n* *rst_sync_n*}]
+if {[llength $reset_ports] > 0 && [llength $sync_flops] > 0} {
+  set_false_path -from $reset_ports -to [get_pins -of_objects $sync_flops -filter "direction == input"]
 }

@@ -80,11 +80,18 @@ synth-unit:
 # The lanes of pg_nco_derotator are identical, and only its group count and
 # sample select change with them. A reduced pg_farrow keeps its interpolation
 # pipeline at full width, and a reduced pg_mf_lane keeps its eight stages.
-PNR_UNITS ?= pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
+pnr_units_coherent := pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vit_best pg_det_project \
 	pg_vit_acs pg_ingress_write_queue pg_det_queue pg_loop_gain pg_lock_monitor_reduced \
 	pg_apb_channel pg_admission pg_nco_derotator_2lane pg_mf_line_ram pg_det_lock_stats \
 	pg_farrow_reduced pg_mf_lane_6tap pg_profile_store_2profile pg_bmu_reduced \
 	pg_viterbi_reduced pg_apb_regs_reduced pg_ingress_reduced
+
+# The noncoherent build lays out only the blocks whose logic differs from the
+# coherent build, and its own phase reference (about 105,000 cells at four
+# branch ends) at one branch end.
+pnr_units_noncoherent := pg_vit_reference_1end pg_viterbi_reduced pg_bmu_reduced \
+	pg_det_lock_stats pg_lock_monitor_reduced pg_apb_regs_reduced
+PNR_UNITS ?= $(pnr_units_$(BUILD))
 
 pg_det_queue_params := WIDTH 486 DEPTH 8
 pg_nco_derotator_2lane_top := pg_nco_derotator
@@ -111,10 +118,12 @@ pg_ingress_reduced_top := pg_ingress
 pg_ingress_reduced_params := CHANNELS 8 QUEUE_WORDS 4
 pg_lock_monitor_reduced_top := pg_lock_monitor
 pg_lock_monitor_reduced_params = $(call unit_params,pg_lock_monitor) CHANNELS 4
+pg_vit_reference_1end_top := pg_vit_reference
+pg_vit_reference_1end_params := ENDS 1
 
 pnr_top = $(if $($(1)_top),$($(1)_top),$(1))
 pnr_params = $(if $($(1)_params),$($(1)_params),$(call unit_params,$(call pnr_top,$(1))))
-pnr_dir = $(abspath build/pnr-$(1))
+pnr_dir = $(abspath build/pnr-$(BUILD)/$(1))
 PNR_CORES ?= 2
 
 # Each block runs the whole flow in its own folder, then both corners are timed
@@ -140,4 +149,4 @@ pnr:
 	$(MAKE) pnr-report
 
 pnr-report:
-	python3 scripts/pnr_report.py --build build $(PNR_UNITS)
+	python3 scripts/pnr_report.py --build build/pnr-$(BUILD) $(PNR_UNITS)
