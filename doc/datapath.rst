@@ -372,11 +372,11 @@ saturating), a window count, a hold-off count, the schedule step ``k``
 the false-lock run ``r`` (2 bits), the refinement run ``q`` (4 bits), the
 floor run ``f`` (2 bits) and the loss run ``b`` (2 bits). When a context
 starts, the hold-off is 9 and the sums, the counts, ``k``, ``r``, ``q``,
-``f`` and ``b`` are zero. Any commit that takes effect without starting a
+``f`` and ``b`` are zero. Every applied commit that does not start a
 context sets the hold-off to 9 and clears the sums, the window count, ``r``,
-``q``, ``f`` and ``b``. It keeps the lock state and the step
-count, and it keeps ``k`` limited to the new ``steps``
-(``k = min(k, steps)``).
+``q``, ``f`` and ``b``. It keeps the lock state and the step count, and it
+keeps ``k`` limited to the new ``steps`` (``k = min(k, steps)``). A refused
+commit changes no lock-monitor state.
 
 For job ``n`` the monitor reads the lock state ``L`` and the step ``k``
 before the update, and the loop filters of job ``n`` use both. Then:
@@ -496,8 +496,8 @@ that leaves the channel in state 3 or 1 without a re-seed sets ``f`` to
 ``min(3, f + 1)`` when it is below the floor and to ``max(0, f - 1)`` when
 it is not, and every other judged window sets ``f`` to zero. ``f`` counts
 whatever ``F`` is, and the rows compare ``f + 1`` with ``F`` without
-overflow, so ``F = 0`` only turns the rows off. Every commit clears it, so
-a new ``F`` starts from zero. A transition
+overflow, so ``F = 0`` only turns the rows off. Every applied commit clears
+it, so a new ``F`` starts from zero. A transition
 from state 1, 2 or 3 into state 0 clears ``k`` and the step count, so a
 channel that falls back to frequency acquisition runs the whole schedule
 again from the acquisition gain. It keeps the frequency word.
@@ -569,8 +569,8 @@ at most ``(B + 1) W + 9`` jobs later, where the 9 is the
 hold-off of a commit or re-seed just before ``n``. A timing false lock in
 tracking that passes every other condition is reported by the end of the
 ``R``-th window that starts after ``n``, at most ``(R + 1) W + 9`` jobs
-later. These bounds assume no commit after ``n``, because a commit clears
-the runs and restarts them.
+later. These bounds assume no commit after ``n``, because an applied commit
+clears the runs and restarts them.
 
 S-curve probe
 ~~~~~~~~~~~~~
@@ -580,9 +580,10 @@ From the first job of that configuration, the probe adds the selected error
 (TED, PED, FDD or monitor TED) of every job ``n >= 6`` to a 48-bit sum until
 it has added ``probe_length`` errors. While it runs, the monitor is frozen
 (no window updates, no step count, no state change, no re-seed) and the
-selected loop makes no update. A probe that does not select the FDD leaves
-the frequency loop running at the gain of its present step, so that step
-lasts longer by the length of the probe. A probe starts with a commit,
+selected loop makes no update. A probe of the monitor TED freezes no loop.
+A soft reset starts no probe, whatever ``PROBE.enable`` holds. A probe that
+does not select the FDD leaves the frequency loop running at the gain of its
+present step, so that step lasts longer by the length of the probe. A probe starts with a commit,
 which clears ``r``, ``q``, ``f`` and ``b``. When it completes, the sum is held for software, the probe-done
 event is raised and the loops and monitor resume.
 
@@ -643,7 +644,9 @@ that the probe measures.
 
 The outputs ``(delta(n), nu(n), theta(n))`` are applied by the front end of
 job ``n + 3``. For jobs ``n < 3`` the front end uses ``delta = 0``,
-``nu = freq_init`` and ``theta = 0``.
+``nu = freq_init`` and ``theta = 0``. ``freq_init`` is read from the active
+configuration of the job that uses it: the front end of jobs 0 to 2, and
+the frequency word's initial value at job 0.
 
 Acquisition
 -----------
@@ -831,7 +834,12 @@ reported lock within 20,000 symbols, even with a threshold of zero. The
 locked mean, its tail and the 20 runs are from a tuning run of the
 double-precision model that is not kept as a make target. The timing
 thresholds allow a mean timing error of 0.1 symbol, except in noncoherent 2RC
-(0.0043 symbol).
+(0.0043 symbol). A sample-rate offset ``d`` leaves the first-order tracking
+timing loop a mean error of ``d / (4 B T_s)`` symbol. At ``B T_s = 1e-3``
+the mean error reaches the threshold of 0.1 symbol at about 400 ppm
+(0.1 x 4 B T_s), and that of noncoherent 2RC at about 17 ppm, so these are
+the offsets that the loop files hold in tracking. Beyond that, a channel
+reports a loss and a lock every few windows while its decisions stay right.
 
 The floor of 3RC is -90 per symbol in both builds (``REF_FLOOR``
 ``0xFFFA6000`` for the window of 4,096 symbols) with ``floor_windows`` 1.
@@ -1362,5 +1370,5 @@ Decisions are packed per channel, least significant first, into 32-bit
 words of ``32 / bps`` symbols. A beat carries the word, the number of valid
 symbols and the symbol number of its first symbol. Symbol numbers count from
 0 at the start of the context. A partial word is sent when a commit that
-starts a new context or disables the channel takes effect. A soft reset
+starts a new context or disables the channel passes admission. A soft reset
 discards the partial word.

@@ -49,10 +49,13 @@ Input stream
 
 The input accepts one beat every cycle outside reset. A sample is dropped,
 and counted in its channel's drop counter, when its channel is disabled,
-when its channel has a soft reset or a context start in progress, or when
-its partition already holds 256 samples (counting samples that are staged or
-queued for writing). A dropped sample has no other effect. Samples of one
-channel are used in arrival order.
+when its channel has a soft reset in progress, or when its partition
+already holds 256 samples (counting samples that are staged or queued for
+writing). A dropped sample has no other effect. Samples of one channel are
+used in arrival order. A commit on a channel that stays enabled drops no
+sample. When a commit enables a channel, a beat is stored from the cycle in
+which a ``STATUS`` read first returns ``enable`` set, and earlier beats are
+dropped as for a disabled channel.
 
 Output stream
 -------------
@@ -85,8 +88,11 @@ cycle in which the ``CMD`` write is sampled until the reset is done they
 raise no lock, loss, false-lock, slip or probe-done event and step no
 counter. Its partial output word is discarded, and then its partition,
 context and lock state are cleared and ``STATUS.reset_done`` is set. The channel's active configuration
-is unchanged and, if enabled, it starts a new context. Counters are cleared
-only by ``CMD.clear_counters``. Other channels are not affected.
+is unchanged and, if enabled, it starts a new context. ``DROP_COUNT``,
+``SLIP_COUNT``, ``LOCK_COUNT``, ``LOSS_COUNT`` and ``FALSE_COUNT`` are
+cleared only by ``CMD.clear_counters``. ``JOB_COUNT`` is not cleared by it
+and restarts at 0 with every context, including one that a soft reset
+starts. Other channels are not affected.
 
 An APB access samples its register in the cycle in which PENABLE rises. A
 sample beat of the resetting channel that transfers in or after the cycle in
@@ -108,12 +114,13 @@ Addresses are byte addresses. Global registers are at ``0x0000``, channel
 ``c`` at ``0x1000 + 0x100 * c``, and profile ``p`` at
 ``0x8000 + 0x400 * p``. An access to any other address completes with
 PSLVERR and has no effect, and so does a write to a read-only register. A
-read of a write-only register returns zero. Every access completes in the
-cycle after PENABLE rises (one wait state), with one exception. A write to a
-shadow register of a channel whose commit is being checked by admission is
-held with PREADY low until the commit is applied, refused or sent back to
-flush its partial word. Such a write completes at most six cycles after
-PENABLE rises (six wait states).
+read of a write-only register returns zero. Bits outside the fields of a
+register or profile word are ignored on write and read as zero. Every access
+completes in the cycle after PENABLE rises (one wait state), with one
+exception. A write to a shadow register of a channel whose commit is being
+checked by admission is held with PREADY low until the commit is applied,
+refused or sent back to flush its partial word. Such a write completes at
+most six cycles after PENABLE rises (six wait states).
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -125,7 +132,7 @@ offset    name              access  reset       description
 0x004     ``BUILD``         RO      see text    bit 0 coherent, bits 15:8 number
                                                 of channels
 0x010     ``IRQ_ENABLE``    RW      0           per-cause interrupt enables,
-                                                bits as ``EVENT``
+                                                bits 7:0 as ``EVENT``
 0x014     ``IRQ_CHANNELS``  RO      0           bit ``c`` set when channel
                                                 ``c`` has an enabled event
 0x018     ``LOAD_SYMBOL``   RO      0           admitted symbol rate, ksym/s
@@ -148,8 +155,10 @@ configuration.
 offset    name                  access  reset       description
 ========  ====================  ======  ==========  ===========================
 0x00      ``CTRL``              RW      0           see fields below
-0x04      ``SYMRATE``           RW      0           symbol rate in ksym/s
-0x08      ``SPS``               RW      0x4000      samples per symbol, UQ4.12
+0x04      ``SYMRATE``           RW      0           symbol rate in ksym/s,
+                                                    bits 15:0
+0x08      ``SPS``               RW      0x4000      samples per symbol, UQ4.12,
+                                                    bits 15:0
 0x0C      ``FREQ_INIT``         RW      0           initial frequency word
 0x10      ``GAIN_TIMING_ACQ``   RW      0           gain, fields below
 0x14      ``GAIN_TIMING_TRK``   RW      0           gain
@@ -207,7 +216,9 @@ offset    name                  access  reset       description
 0xC8      ``ACTIVE_SPS``        RO      0x4000      active ``SPS``
 ========  ====================  ======  ==========  ===========================
 
-Counters are 32 bits and saturate at their maximum.
+Counters are 32 bits and saturate at their maximum. The probe sum reads
+zero while a probe runs, and holds the sum of the last completed probe until
+a soft reset completes or a commit with ``PROBE.enable`` set is applied.
 
 ``CTRL`` fields:
 
@@ -228,8 +239,7 @@ bits     field                   meaning
 Gain registers hold the mantissa in bits 15:0 and the shift in bits 20:16.
 
 ``LOCK_WINDOW`` fields (see the lock monitor in the datapath
-specification). Every field reads back as written, and the other bits read
-as zero.
+specification):
 
 =======  ===================  =================================================
 bits     field                meaning
@@ -250,7 +260,8 @@ bits     field                meaning
 
 The false-lock, floor and loss runs count up by one on a window that shows
 their condition and down by one, not below zero, on a window that does not.
-Every commit clears them.
+Every applied commit clears them. A refused commit changes no lock-monitor
+state.
 
 ``FREQ_SCHEDULE`` fields (see the lock monitor in the datapath
 specification):
@@ -266,8 +277,6 @@ bits     field             meaning
                            as the one before
 31:16    ``step_length``   counted jobs in the first step, 0 read as 1
 =======  ================  ==================================================
-
-Unused bits of ``FREQ_SCHEDULE`` read as zero.
 
 ``STATUS`` fields: bit 0 active enable, bit 1 commit pending, bit 2 soft
 reset pending, bit 3 reset done, bits 5:4 lock state, bit 6 probe running,
@@ -320,10 +329,9 @@ Commits and admission
 
 ``CMD.commit`` makes the commit pending. The scheduler samples the hold once
 a slot, so one more job can still be granted in the four cycles after the
-write is sampled. From then on the channel receives no new job, and
-``COMMIT_JOB`` gives the job at which the commit took effect. When its last job in flight has
-written back, the commit is checked and
-either applied or refused, and the channel resumes. A commit is refused when
+write is sampled. From then on the channel receives no new job. When its
+last job in flight has written back, the commit is checked and either
+applied or refused, and the channel resumes. A commit is refused when
 a field is out of range or when the totals over enabled channels would
 exceed 128,000 ksym/s or 512,000 kS/s, where a channel's input rate is
 ``floor(SYMRATE * SPS / 4096)``. The ranges are: ``SYMRATE`` 50 to 10,000,
@@ -334,26 +342,32 @@ selected profile a bits-per-symbol value of 1 or 2 and a number of states
 from 1 to 16. Ranges are checked only when the new configuration has
 ``enable`` set. When several reasons apply, the range reasons are reported
 first in the order of their codes (3 to 8), then symbol load (1), then input
-load (2). A refused commit leaves the active configuration unchanged, sends
-no partial word, and records its reason in ``STATUS``, where it stays until
-another commit is refused.
+load (2). A refused commit leaves the active configuration unchanged and
+records its reason in ``STATUS``, where it stays until another commit is
+refused.
 
 An applied commit copies every shadow register to the active configuration.
 It starts a new context when it enables a disabled channel, or changes the
 profile, any of the masks or pulse fields, ``SYMRATE`` or ``SPS`` of an
 enabled channel, and in no other case. A commit that only disables the
-channel therefore keeps its lock state, and a running probe stays running,
-until a later commit enables the channel and starts a new context. Every
-unit starts the channel's context from this one decision, and a soft reset
-that completes starts one as well. Enabling a disabled channel discards the
+channel therefore keeps its lock state until a later commit enables the
+channel and starts a new context. A running probe stays running through
+such a commit unless it has ``PROBE.enable`` set, which restarts the probe.
+Every unit starts the channel's context from this one decision, and a soft
+reset that completes starts one as well. Enabling a disabled channel discards the
 samples left in its partition. A new context on a channel that stays enabled
 keeps them and starts at the next unread sample. A commit that disables the
 channel, or starts a new context, first sends the channel's partial output
 word. The flush happens after the commit has passed admission, and the
 commit is checked once more when the flush is done. If another channel's
 commit has taken the remaining load in between, the commit is then refused
-after its flush. ``COMMIT_JOB`` records the job number of the channel's next
-job (0 for a new context).
+after its flush. A commit refused at its first check sends no partial word.
+A partial word flushed for a commit stays sent if the commit is then
+refused, or is applied without a new context, and the context continues
+with the next symbol number. ``COMMIT_JOB`` records the job at which an
+applied commit took effect (0 for a commit that starts a new context, and
+otherwise the value of ``JOB_COUNT`` at the commit, also on a disabled
+channel).
 
 Where requests meet
 -------------------
@@ -397,13 +411,15 @@ counter increment and                   the counter is cleared
 soft reset after a commit has started   the commit completes first and sends
 its flush or admission                  its partial word, then the soft reset
                                         starts
-commit during the frequency gain        a commit that does not start a context
-schedule                                keeps the lock state, the step count
-                                        and the step, limited to the new
-                                        ``steps``, and clears the false-lock,
-                                        refinement, floor and loss runs; a
-                                        commit that starts a context
-                                        restarts the schedule at step 0
+commit during the frequency gain        an applied commit that does not start
+schedule                                a context keeps the lock state, the
+                                        step count and the step, limited to
+                                        the new ``steps``, and clears the
+                                        false-lock, refinement, floor and
+                                        loss runs; a commit that starts a
+                                        context restarts the schedule at
+                                        step 0; a refused commit changes no
+                                        lock-monitor state
 soft reset during the frequency gain    the context starts again at step 0
 schedule
 commit while a probe runs               a commit with ``PROBE.enable`` set
@@ -413,9 +429,17 @@ commit while a probe runs               a commit with ``PROBE.enable`` set
                                         on with its own select and length,
                                         unless the commit starts a new
                                         context, which ends the probe as a
-                                        soft reset does
+                                        soft reset does. A commit with
+                                        ``PROBE.enable`` set restarts the
+                                        probe also when it disables the
+                                        channel. The probe then shows as
+                                        running, with a zero sum, until a
+                                        context start ends it or a commit
+                                        restarts it
 soft reset while a probe runs           the probe ends without a probe-done
-                                        event and its sum reads zero
+                                        event and its sum reads zero. A soft
+                                        reset starts no probe, whatever
+                                        ``PROBE.enable`` holds
 probe with ``PROBE.length`` zero        completes at the commit with a sum of
                                         zero and raises probe done
 PED probe in the noncoherent build      adds zeros, because that build forms

@@ -212,10 +212,10 @@ window length and the thresholds from the active configuration, and their
 results are registered. ``ref_floor`` is registered in the same stage, and
 the below-floor comparison of ``Sr`` is made in the next stage beside the
 threshold comparisons, so the judgement stage sees a few more flop inputs
-and no longer path. The new values are written back with the lock state. A
-commit or a context start clears the runs of its channel in the write-back
-flops. Neither comes while the channel has a job in flight, so the clear
-never meets a write-back. The runs and their pipeline copies are reset
+and no longer path. The new values are written back with the lock state. An
+applied commit or a context start clears the runs of its channel in the
+write-back flops. Neither comes while the channel has a job in flight, so
+the clear never meets a write-back. The runs and their pipeline copies are reset
 asynchronously.
 
 The floor run saturates at 3 and is compared as ``f >= F - 1`` with ``F``

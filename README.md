@@ -100,7 +100,7 @@ been measured, and checks that fail, are listed under known issues.
 | 50 ksym/s channel beside eleven at 10 Msym/s | bit-exact in both builds; longest wait with credit 45 cycles (bound 116 coherent, 120 noncoherent), longest credit-limited wait 11,316 cycles (bound 11,356) | `make test-top` (`slow_channel`) |
 | soft reset under full traffic, access and beat in the first cycle after it | neighbours identical to their solo runs, every dropped beat counted, six contexts with at least 200 decisions after each reset | `make test-top` (`reset_neighbours`) |
 | commits, soft resets, shadow writes and the output reserve where they meet | output queue filled to its reserve under long stalls, flushes racing grants in every slot phase, soft reset during a flush, shadow writes during admission, `CMD.commit` in the apply cycle, jobs in flight at a soft reset and out-of-range profile headers, all passing in both builds with every word bit-exact | `make test-top` (`reserve_*`, `reset_*`, `shadow_admission`, `commit_at_apply`, `profile_header`) |
-| timing slip at the Farrow base point, +-1,500 ppm and seven timing steps | SLIP_COUNT equal to the model, at least five slips in tracking at each offset, no decision error after any slip | `make test-top` (`timing_slip`) |
+| timing slip at the Farrow base point, +-1,500 ppm and seven timing steps, with the frequency loop off and the tracking timing gain raised to the acquisition gain (the loop files hold about 400 ppm in tracking, datapath chapter, Loop settings) | SLIP_COUNT equal to the model, at least five slips in tracking at each offset, no decision error after any slip | `make test-top` (`timing_slip`) |
 | scheduler service bound | proved by 12-step induction at four channels | `make formal` (`formal-scheduler`) |
 | path-metric spread | proved by induction, one lemma per task, on every two- and four-state table with two or four branches that merges within two or four symbols and every eight-state table with two branches that merges within three, with 6-bit metrics and branch metrics free within +-3; cover tasks reach the bound; exact selection at full width by BMC at depth 5 on two states | `make formal` (`formal-viterbi`) |
 | path-metric spread at 16 states and full width, outside the per-landing run | per-state step lemmas (one ending state, any start states, 16 states, 4 branches, branch metrics within +-3276) by induction at depth 5 and best-state lemmas on 16 free metrics, for every table that merges in exactly 1 to 4 symbols: spread bound 2 x 3276 x K, every bound reached by a cover; 26 tasks, 389 s of CPU time in all, longest 73 s. The induction over symbols that joins the lemmas is argued in the proof file, not checked by a tool | `make formal-viterbi-16` |
@@ -239,7 +239,7 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | Some unit-netlist runs inside the RTL top are on the RTL before the floor and loss runs (`make gate-units`) | The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are on the RTL before the floor and loss runs, with both fields 0. Every coherent run and the other noncoherent runs are on the RTL with them. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Translation takes about 20 kB a cell, so a run fits about 240,000 cells under a 5 GB limit |
 | For GMSK the noncoherent TED and the monitor TED cross zero at a delay of about -0.05 symbol (`make target-scurves`) | The coherent TED crosses at zero. The bit-true and double-precision models agree, so this is the specified detector, and a noncoherent channel tracks about 0.05 symbol from the coherent timing point. Its cost is inside the noncoherent BER figures above |
-| A channel whose input stops keeps up to 20 samples unprocessed | A job waits for 13 samples in the macro, and up to 7 more can sit in the staging word. They are processed when input resumes, and a soft reset or a commit that starts a new context discards them |
+| A channel whose input stops keeps up to 19 samples unprocessed | A job waits for 13 samples in the macro, so up to 19 samples (12 in the macro and 7 in the staging word) can be left. They are processed when input resumes, and a soft reset or the enabling of a disabled channel discards them |
 | The size parameters of the layout blocks are proven to leave the shipped build unchanged except in four units (verification chapter, Layout size parameters) | The noncoherent `pg_bmu` proof was undecided after 20 minutes, the noncoherent `pg_viterbi` proof ran out of its 2 GB cap with 24,042 of 26,314 points proven and none failed, the noncoherent `pg_apb_regs` was not checked, and `pg_profile_store` was checked by random writes and reads only. Every unit bench and top-level test runs at the shipped sizes, bit-exact against the bit-true model in both builds |
 | The refinement limit of 15 windows, set in every loop file, ends some stays in states 3 and 1 that would have ended in lock (`make signal-refine-stays`, outside the per-landing run) | The longest stays of channels that lock on the tuning seeds are 16 to 18 windows in coherent GMSK, coherent 2RC and both builds of 3RC, above the 15 that the 4-bit `refine_windows` field holds. Within the same runs 999 of 1,000 coherent GMSK channels lock with the limit (1,000 without), 807 coherent 2RC (814), 977 coherent 3RC (979) and 964 noncoherent 3RC (968). Those channels are re-seeded and return to frequency acquisition instead of locking within the run. The limit ends the wait in states 3 and 1 that a carrier step after the gain schedule, or a timing false lock inside the band, caused before |
 | A loss in 2RC can be reported later than `(B + 1) W + 9` jobs, and noncoherent 2RC and GMSK keep a loss run of one window (`make signal-lock-rules`) | After a frequency step of 0.1 cycles per symbol some windows stay frequency and timing good. Coherent 2RC with `B = 2` reported the step in 40 of 40 runs, 31 within `3 W + 9` jobs and all within 1,352. Noncoherent 2RC with `B = 2` missed 2 of 39 steps whose windows alternated between bad and good, so it keeps `B = 1`, with 14 false losses in 597 windows at 10 dB and 6 in 631 at 12 dB. A loss back to state 0 still restarts the frequency gain schedule |
