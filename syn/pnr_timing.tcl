@@ -23,7 +23,21 @@ set outputs [all_outputs]
 puts $channel "input_ports [llength $inputs]"
 puts $channel "output_ports [llength $outputs]"
 
+# asynchronous set and reset pins that are not tied off
+set async_pins 0
+foreach pin [all_registers -async_pins] {
+  if {[sta::pin_sim_logic_value $pin] eq "X"} {
+    incr async_pins
+  }
+}
+puts $channel "async_pins $async_pins"
+
 sta::redirect_file_begin $report_file
+
+# OpenSTA counts recovery and removal in worst_slack and total_negative_slack,
+# so setup and hold are taken with them off and stay data checks. Recovery and
+# removal are read from their own path group further down.
+set sta_recovery_removal_checks_enabled 0
 foreach corner $::env(CORNERS) {
   set setup_wns [worst_slack -max -corner $corner]
   set setup_tns [total_negative_slack -max -corner $corner]
@@ -63,6 +77,32 @@ foreach {kind ports} [list input $inputs output $outputs] {
       report_checks -path_delay $limit -corner $corner -to [get_ports $pin] \
         -format full_clock_expanded -digits 1
     }
+  }
+}
+
+# recovery and removal, one path per asynchronous pin
+set sta_recovery_removal_checks_enabled 1
+foreach corner $::env(CORNERS) {
+  foreach {check limit} {recovery max removal min} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $limit -corner $corner \
+      -group_path_count 1000000 -endpoint_path_count 1]
+    set worst none
+    set total 0.0
+    foreach path $paths {
+      set slack [get_property $path slack]
+      if {$worst eq "none" || $slack < $worst} {
+        set worst $slack
+      }
+      set total [expr {$total + min($slack, 0.0)}]
+    }
+    if {$worst ne "none"} {
+      set worst [format %.1f $worst]
+      report_checks -path_group asynchronous -path_delay $limit -corner $corner \
+        -format full_clock_expanded -fields {slew cap fanout} -digits 1
+    }
+    puts $channel "$corner ${check}_wns $worst"
+    puts $channel [format "%s %s_tns %.1f" $corner $check $total]
+    puts $channel "$corner ${check}_endpoints [llength $paths]"
   }
 }
 sta::redirect_file_end
