@@ -2,8 +2,10 @@
 """Print the layout result of each block from the flow's reports and logs.
 
 A block passes when every net is routed, the router leaves no DRC violation,
-and setup and hold slack are not negative at the WC and BC corners. A missing
-report, a missing field or a line that cannot be parsed fails the block.
+setup, hold, recovery and removal slack are not negative at the WC and BC
+corners, every asynchronous pin is checked, and the port budgets of its final
+constraints compose with those of a neighbouring block. A missing report, a
+missing field or a line that cannot be parsed fails the block.
 """
 
 import argparse
@@ -19,7 +21,10 @@ SUMMARY_PATTERNS = [
     (re.compile(r"^period (\d+)$"), "period", int),
     (re.compile(r"^input_ports (\d+)$"), "input_ports", int),
     (re.compile(r"^output_ports (\d+)$"), "output_ports", int),
-    (re.compile(r"^(WC|BC) (setup_wns|setup_tns|hold_wns|hold_tns) (-?\d+(?:\.\d+)?)$"), None, float),
+    (re.compile(r"^async_pins (\d+)$"), "async_pins", int),
+    (re.compile(r"^(WC|BC) ((?:setup|hold|recovery|removal)_(?:wns|tns)|(?:recovery|removal)_endpoints) "
+                r"(-?\d+(?:\.\d+)?)$"), None, float),
+    (re.compile(r"^(WC|BC) ((?:recovery|removal)_wns) none$"), None, None),
     (re.compile(r"^(input|output)_(max|min)_path (-?\d+(?:\.\d+)?) (\S+)$"), None, float),
     (re.compile(r"^(input|output)_(max|min)_path none$"), None, None),
     (re.compile(r"^routed_nets (\d+)$"), "routed_nets", int),
@@ -28,10 +33,11 @@ SUMMARY_PATTERNS = [
     (re.compile(r"^area (\d+(?:\.\d+)?)$"), "area", float),
 ]
 
-REQUIRED = ["design", "period", "input_ports", "output_ports", "routed_nets",
+REQUIRED = ["design", "period", "input_ports", "output_ports", "async_pins", "routed_nets",
             "unrouted_nets", "cells", "area"] + [
-    f"{corner} {field}" for corner in CORNERS
-    for field in ("setup_wns", "setup_tns", "hold_wns", "hold_tns")] + [
+    f"{corner} {check}_{field}" for corner in CORNERS
+    for check in ("setup", "hold", "recovery", "removal") for field in ("wns", "tns")] + [
+    f"{corner} {check}_endpoints" for corner in CORNERS for check in ("recovery", "removal")] + [
     f"{kind}_{limit}_path" for kind in ("input", "output") for limit in ("max", "min")]
 
 SDC_DELAYS = [
@@ -54,12 +60,12 @@ def parse_summary(path, errors):
                 continue
             if key is not None:
                 values[key] = kind(match.group(1))
-            elif pattern.pattern.startswith("^(WC|BC)"):
-                values[f"{match.group(1)} {match.group(2)}"] = kind(match.group(3))
-            elif kind is None:
-                values[f"{match.group(1)}_{match.group(2)}_path"] = None
+                break
+            if pattern.pattern.startswith("^(WC|BC)"):
+                name = f"{match.group(1)} {match.group(2)}"
             else:
-                values[f"{match.group(1)}_{match.group(2)}_path"] = kind(match.group(3))
+                name = f"{match.group(1)}_{match.group(2)}_path"
+            values[name] = kind(match.group(3)) if kind else None
             break
         else:
             errors.append(f"{path.name}:{number}: unparsed line '{line}'")
@@ -83,26 +89,69 @@ def drc_count(report, log, errors):
     return max(logged, listed)
 
 
-def sdc_delays(path, values, errors):
-    # every non-clock port carries both limits in the constraints of the
-    # final design
-    ports = {}
-    for line in path.read_text().splitlines():
+def sdc_budgets(path, values, errors):
+    # Every non-clock port carries both limits, a drive or a load, and budgets
+    # that add up with a neighbour's across the period. Any other command in
+    # the final constraints could loosen them, so it fails the block until
+    # this check knows it.
+    clock = {}
+    delays = {}
+    driven = set()
+    loaded = set()
+    for line in path.read_text().replace("\\\n", " ").splitlines():
         words = line.split()
-        if not words or words[0] not in ("set_input_delay", "set_output_delay"):
+        if not words or words[0].startswith("#") or words[0] in ("current_design", "set_propagated_clock"):
             continue
-        limit = "-max" if "-max" in words else "-min" if "-min" in words else None
-        match = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
-        if limit is None or match is None:
-            errors.append(f"{path.name}: unparsed line '{line.strip()}'")
-            continue
-        ports.setdefault((words[0], limit), set()).update(match.group(1).split())
+        ports = " ".join(re.findall(r"\[get_ports \{([^}]*)\}\]", line)).split()
+        numbers = [float(word) for word in words if re.fullmatch(r"-?\d+(?:\.\d+)?", word)]
+        if words[0] == "create_clock" and "-period" in words:
+            clock["period"] = float(words[words.index("-period") + 1])
+        elif words[0] == "set_clock_uncertainty" and words[1] in ("-setup", "-hold"):
+            clock[words[1]] = float(words[2])
+        elif words[0] in ("set_input_delay", "set_output_delay") and ports and ("-max" in words) != ("-min" in words):
+            limit = "-max" if "-max" in words else "-min"
+            delays.setdefault((words[0], limit), {}).update((port, numbers[0]) for port in ports)
+        elif words[0] == "set_driving_cell" and "-lib_cell" in words and ports:
+            driven.update(ports)
+        elif words[0] == "set_load" and ports and numbers and numbers[0] > 0:
+            loaded.update(ports)
+        elif words[0] == "set_false_path":
+            start, _, end = line.partition(" -to ")
+            sources = " ".join(re.findall(r"\{([^}]*)\}", start)).split()
+            ends = " ".join(re.findall(r"\{([^}]*)\}", end)).split()
+            if (sources != ["rst_n"] or "-through" in words or not ends
+                    or not all(re.search(r"reset_meta_n|rst_sync_n", name) for name in ends)):
+                errors.append(f"{path.name}: false path other than from rst_n to the synchronizer flops")
+        else:
+            errors.append(f"{path.name}: unexpected line '{line.strip()}'")
+
     for command, limit in SDC_DELAYS:
         kind = "input" if command == "set_input_delay" else "output"
         expected = values.get(f"{kind}_ports")
-        found = len(ports.get((command, limit), ()))
+        found = len(delays.get((command, limit), ()))
         if expected is not None and found != expected:
             errors.append(f"{path.name}: {command} {limit} on {found} of {expected} ports")
+    undriven = set(delays.get(("set_input_delay", "-max"), ())) - driven
+    if undriven:
+        errors.append(f"{path.name}: {len(undriven)} inputs without a driving cell")
+    unloaded = set(delays.get(("set_output_delay", "-max"), ())) - loaded
+    if unloaded:
+        errors.append(f"{path.name}: {len(unloaded)} outputs without a load")
+    if len(clock) != 3 or len(delays) != 4:
+        errors.append(f"{path.name}: no clock period, uncertainty or port delays")
+        return
+
+    # the tightest port of each side
+    input_max = min(delays[("set_input_delay", "-max")].values())
+    output_max = min(delays[("set_output_delay", "-max")].values())
+    input_min = max(delays[("set_input_delay", "-min")].values())
+    output_min = max(delays[("set_output_delay", "-min")].values())
+    if input_max + output_max < clock["period"] - clock["-setup"]:
+        errors.append(f"{path.name}: input and output max {input_max:g} + {output_max:g} ps "
+                      f"below the period less setup uncertainty")
+    if input_min + output_min > clock["-hold"]:
+        errors.append(f"{path.name}: input and output min {input_min:g} + {output_min:g} ps "
+                      f"above the hold uncertainty")
 
 
 def block_result(build, block):
@@ -126,7 +175,7 @@ def block_result(build, block):
 
     values = parse_summary(files["summary"], errors)
     drc = drc_count(files["drc_report"], files["route_log"], errors)
-    sdc_delays(files["final_sdc"], values, errors)
+    sdc_budgets(files["final_sdc"], values, errors)
     if re.search(r"^\[ERROR", files["final_log"].read_text(), re.MULTILINE):
         errors.append(f"{files['final_log'].name}: error in the final report step")
 
@@ -142,6 +191,14 @@ def block_result(build, block):
             slack = values.get(f"{corner} {field}")
             if slack is not None and slack < 0:
                 errors.append(f"{corner} {field.split('_')[0]} slack {slack:.1f} ps")
+        for check in ("recovery", "removal"):
+            slack = values.get(f"{corner} {check}_wns")
+            if slack is not None and slack < 0:
+                errors.append(f"{corner} {check} slack {slack:.1f} ps")
+            checked = values.get(f"{corner} {check}_endpoints")
+            if checked is not None and checked < values.get("async_pins", 0):
+                errors.append(f"{corner} {check} checked at {checked:.0f} of "
+                              f"{values['async_pins']} asynchronous pins")
     for kind in ("input", "output"):
         if values.get(f"{kind}_ports", 0) == 0:
             continue
@@ -158,12 +215,14 @@ def number(value, form):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--build", type=Path, default=Path("build"))
+    parser.add_argument("--build", type=Path, default=Path("build/pnr-coherent"))
+    parser.add_argument("--name", help="build name, by default from the --build folder")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
+    name = args.name or args.build.resolve().name.removeprefix("pnr-")
 
-    header = ("block", "cells", "area um2", "routed/unrouted", "DRC",
-              "WC WNS/TNS", "WC hold", "BC WNS/TNS", "BC hold", "result")
+    header = ("block", "cells", "area um2", "routed/unrouted", "DRC", "WC WNS/TNS", "WC hold",
+              "BC WNS/TNS", "BC hold", "async", "WC rec/rem", "BC rec/rem", "result")
     rows = []
     notes = []
     failed = 0
@@ -181,16 +240,20 @@ def main():
             number(values.get("WC hold_wns"), ".1f"),
             f"{number(values.get('BC setup_wns'), '.1f')}/{number(values.get('BC setup_tns'), '.1f')}",
             number(values.get("BC hold_wns"), ".1f"),
+            number(values.get("async_pins"), "d"),
+            f"{number(values.get('WC recovery_wns'), '.1f')}/{number(values.get('WC removal_wns'), '.1f')}",
+            f"{number(values.get('BC recovery_wns'), '.1f')}/{number(values.get('BC removal_wns'), '.1f')}",
             result,
         ))
         notes.extend(f"{block}: {error}" for error in errors)
 
+    print(f"layout of the {name} build")
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     for row in [header] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     for note in notes:
         print(note)
-    print(f"{len(rows) - failed} of {len(rows)} blocks pass (slack in ps)")
+    print(f"{len(rows) - failed} of {len(rows)} blocks of the {name} build pass (slack in ps)")
     return 1 if failed else 0
 
 
