@@ -589,6 +589,22 @@ double-precision curve also crosses 0.0064 input samples higher. The 3RC
 margin depends on the probe length, and with a probe of 2,000 errors the two
 models alone are about 5.9 % apart in slope.
 
+Layout sign-off
+---------------
+
+``make pnr-report`` checks every routed block at the WC and BC corners with
+its extracted parasitics. Setup and hold slack cover the data checks, and
+recovery and removal are checked apart from them at every asynchronous set or
+reset pin that is not tied off. A block fails when any of the four slacks is
+negative or one of these pins is left unchecked. It also fails unless its
+final constraints give input and output maximum delays that together cover
+the period less the setup uncertainty and minimum delays that together stay
+within the hold uncertainty, a driving cell on every data input and a load on
+every output, and no false path from ``rst_n`` other than into the two
+synchronizer flops. Each build is laid out in a folder of its own
+(``build/pnr-coherent``, ``build/pnr-noncoherent``), and the report names the
+build in its heading and closing line.
+
 Layout size parameters
 ----------------------
 
