@@ -13,8 +13,8 @@ set output_max [expr {0.50 * $clk_period}]
 set input_min 20
 set output_min [expr {-$input_min}]
 
-if {$input_max + $output_max < $clk_period - $setup_uncertainty} {
-  error "constraints.sdc: input and output maximum delays leave a path between blocks unchecked"
+if {$input_max + $output_max < $clk_period} {
+  error "constraints.sdc: input and output maximum delays leave no margin for the wire and skew between blocks"
 }
 if {$input_min + $output_min > $hold_uncertainty} {
   error "constraints.sdc: input and output minimum delays leave a hold window unchecked"

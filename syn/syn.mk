@@ -89,8 +89,8 @@ pnr_units_coherent := pg_scheduler pg_egress pg_sample_fifo pg_bmu_project pg_vi
 # The noncoherent build lays out only the blocks whose logic differs from the
 # coherent build, and its own phase reference (about 105,000 cells at four
 # branch ends) at one branch end.
-pnr_units_noncoherent := pg_vit_reference_1end pg_viterbi_reduced pg_bmu_reduced \
-	pg_det_lock_stats pg_lock_monitor_reduced pg_apb_regs_reduced
+pnr_units_noncoherent := pg_vit_reference_1end pg_vit_best pg_vit_acs pg_viterbi_reduced \
+	pg_bmu_reduced pg_det_lock_stats pg_lock_monitor_reduced pg_apb_regs_reduced
 PNR_UNITS ?= $(pnr_units_$(BUILD))
 
 pg_det_queue_params := WIDTH 486 DEPTH 8
@@ -119,6 +119,10 @@ pg_ingress_reduced_params := CHANNELS 8 QUEUE_WORDS 4
 pg_lock_monitor_reduced_top := pg_lock_monitor
 pg_lock_monitor_reduced_params = $(call unit_params,pg_lock_monitor) CHANNELS 4
 pg_vit_reference_1end_top := pg_vit_reference
+# pg_viterbi sets the payloads of its add-compare-select and best-state blocks
+# from the build, and the coherent widths are their defaults
+pg_vit_acs_params := $(if $(filter noncoherent,$(BUILD)),BRANCH_PAYLOAD_W 32 STATE_PAYLOAD_W 64)
+pg_vit_best_params := $(if $(filter noncoherent,$(BUILD)),PAYLOAD_W 40 TAG_W 3)
 pg_vit_reference_1end_params := ENDS 1
 
 pnr_top = $(if $($(1)_top),$($(1)_top),$(1))
