@@ -47,26 +47,36 @@ module pg_error_detectors_checker
       |-> (det_loop_errors_valid == (det_loop_job.age >= JOB_AGE_W'(FIRST_ERROR_JOB))));
 
   // no job pushed twice
-  job_t last_job;
-  logic last_job_valid;
+  // A descriptor names a job only within its context, and this unit sees a
+  // context start only as the job 0 that follows it. Every other push must
+  // therefore be the next job of its channel.
+  job_t [NUM_CHANNELS-1:0] next_job;
+  logic [NUM_CHANNELS-1:0] next_job_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_job_valid <= 1'b0;
+      next_job_valid <= '0;
     end else if (mf_bmu_valid) begin
-      last_job_valid <= 1'b1;
+      next_job_valid[mf_bmu_job.channel] <= 1'b1;
     end
   end
 
+  // The next descriptor is kept in flops, because a bench that drives the
+  // inputs at the clock edge would find logic derived from them not yet
+  // updated. The age stays saturated when the job number wraps.
   always_ff @(posedge clk) begin
     if (mf_bmu_valid) begin
-      last_job <= mf_bmu_job;
+      next_job[mf_bmu_job.channel].channel <= mf_bmu_job.channel;
+      next_job[mf_bmu_job.channel].index   <= mf_bmu_job.index + 1'b1;
+      next_job[mf_bmu_job.channel].age     <= (mf_bmu_job.age == '1) ? '1 : mf_bmu_job.age + 1'b1;
     end
   end
 
   push_not_repeated :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (mf_bmu_valid && last_job_valid) |-> (mf_bmu_job != last_job));
+    mf_bmu_valid |-> ((mf_bmu_job.index == '0) && (mf_bmu_job.age == '0))
+                     || (next_job_valid[mf_bmu_job.channel]
+                         && (mf_bmu_job == next_job[mf_bmu_job.channel])));
 
 endmodule
 
