@@ -174,6 +174,13 @@ profile header ranges            bits per symbol 0 and 3, 0 and 17 to 31        
                                  ahead of the symbol load, a running channel
                                  refused without a partial word, twelve
                                  neighbours bit-exact, both builds
+context replaced at job 1        one channel alone, disabled and enabled with    ``test-top``
+                                 no beat between and fed exactly 20 samples,
+                                 ``JOB_COUNT`` 1, ``FIFO_LEVEL``, lock state
+                                 and counters against the model, then an
+                                 ``SPS`` commit that starts a new context whose
+                                 job 0 has the descriptor of the job before it,
+                                 at least 300 jobs of it bit-exact, both builds
 quaternary modes                 2RC h = 1/4 and 3RC h = 1/2 with every pulse,   ``test-top``
                                  three early/late pulses and the profile's
                                  states, twelve channels at 10 Msym/s, BER at

@@ -23,6 +23,7 @@ class LookaheadSource : public SampleSource {
  public:
   explicit LookaheadSource(std::shared_ptr<ModulatorSource> source) : source_(std::move(source)) {}
   pg::Cplx next() override { return peek(served_++); }
+  size_t served() const { return served_; }
   pg::Cplx peek(size_t index) {
     while (samples_.size() <= index) samples_.push_back(source_->next());
     return samples_[index];
@@ -533,6 +534,92 @@ void test_profile_header(Bench &bench) {
   check_all(bench, 300000);
 }
 
+// A kept-unread context is placed by the bench from the decisions of the context before it. The
+// context before this one ends at a job below 36 with no decision, so it is closed and the next
+// one placed here from that job.
+void close_undecided_context(Bench &bench, unsigned c, uint64_t jobs) {
+  Channel &channel = bench.channel(c);
+  if (jobs == 0 || channel.contexts.size() != 2 || channel.contexts.back().placed)
+    throw TestFailure("channel " + std::to_string(c) + " has no unplaced context after the commit");
+  Context &old = channel.contexts.front();
+  pg::ChannelModel &model = *old.model;
+  for (; old.start + old.fed < channel.log.size(); ++old.fed) {
+    const pg::Cplx &sample = channel.log[old.start + old.fed];
+    model.push(int16_t(sample.i), int16_t(sample.q));
+  }
+  while (model.jobs() < jobs && model.step()) {
+  }
+  if (model.jobs() != jobs || !model.decisions().empty() || old.matched != 0) {
+    bench.error("closed context not at job " + std::to_string(jobs) + " without decisions");
+    return;
+  }
+  Context &next = channel.contexts.back();
+  next.start = old.start + uint64_t(model.sample_end(jobs - 1) + 1);
+  next.placed = true;
+  channel.slips += model.slips();
+  channel.locks += model.locks();
+  channel.losses += model.losses();
+  channel.false_locks += model.false_locks();
+  channel.contexts.pop_front();
+}
+
+// a new context replacing one that stopped at job 1, with no other channel enabled
+void test_context_replace(Bench &bench) {
+  const Gmsk gmsk = load_gmsk();
+  bench.load_profile(0, gmsk.profile);
+  const unsigned target = 7;
+  const pg::Config config = gmsk_config(gmsk.loop, 0, 10000, 0x4000);
+  auto source = std::make_shared<LookaheadSource>(modulator(0x4000, 14.0, 880));
+  start_channel(bench, target, config, source);
+  bench.run(3000);
+
+  // disable and enable with no beat between, so the new context starts empty
+  bench.pause(target);
+  pg::Config off = config;
+  off.reg[pg::REG_CTRL] &= ~1u;
+  if (!bench.commit(target, off).applied) bench.error("disable of channel " + std::to_string(target) + " refused");
+  if (!bench.commit(target, config).applied) bench.error("enable of channel " + std::to_string(target) + " refused");
+
+  // exactly 20 samples, of which the two full words reach the partition
+  const uint64_t start = bench.channel(target).contexts.back().start;
+  const size_t served = source->served() + 20;
+  bench.resume(target);
+  while (source->served() < served) bench.run(1);
+  bench.pause(target);
+  if (bench.sent(target) != start + 20)
+    throw TestFailure("channel " + std::to_string(target) + " took " + std::to_string(bench.sent(target) - start) +
+                      " samples, not 20");
+
+  // 600 cycles cover the service bound and the write-back of job 0
+  pg::ChannelModel words(coherent_build, config, gmsk.profile);
+  for (size_t k = 0; k < 16; ++k) {
+    const pg::Cplx &sample = bench.channel(target).log[start + k];
+    words.push(int16_t(sample.i), int16_t(sample.q));
+  }
+  while (words.samples_pushed() - words.samples_consumed() >= 13 && words.step()) {
+  }
+  if (words.jobs() != 1) bench.error("two words allow " + std::to_string(words.jobs()) + " jobs in the model, not 1");
+  bench.run(600);
+  const uint32_t jobs = read_channel(bench, target, kRegJobCount);
+  if (jobs != words.jobs())
+    bench.error("JOB_COUNT " + std::to_string(jobs) + " after 20 samples, model at " +
+                std::to_string(words.jobs()) + " jobs");
+  bench.final_check(target);
+
+  // a new SPS starts the next context at the unread samples
+  pg::Config next = config;
+  next.reg[pg::REG_SPS] = 0x4001;
+  if (!bench.commit(target, next).applied) bench.error("SPS commit of channel " + std::to_string(target) + " refused");
+  close_undecided_context(bench, target, jobs);
+  bench.resume(target);
+  bench.run(40000);
+  check_all(bench, 300000);
+
+  const uint32_t replaced = read_channel(bench, target, kRegJobCount);
+  bench.note(std::to_string(replaced) + " jobs in the new context");
+  if (replaced < 300) bench.error("new context ran fewer than 300 jobs");
+}
+
 const TestRegistration reserve_fill_test("reserve_fill", 2000000, test_reserve_fill);
 const TestRegistration reserve_race_test("reserve_race", 3000000, test_reserve_race);
 const TestRegistration reset_during_flush_test("reset_during_flush", 2000000, test_reset_during_flush);
@@ -540,5 +627,6 @@ const TestRegistration shadow_admission_test("shadow_admission", 2000000, test_s
 const TestRegistration reset_in_flight_test("reset_in_flight", 3000000, test_reset_in_flight);
 const TestRegistration commit_at_apply_test("commit_at_apply", 2000000, test_commit_at_apply);
 const TestRegistration profile_header_test("profile_header", 2000000, test_profile_header);
+const TestRegistration context_replace_test("context_replace", 500000, test_context_replace);
 
 }  // namespace
