@@ -30,6 +30,8 @@ module pg_cpm_demod
 );
 
   logic reset_sync_n;
+  logic reset_port_ready;
+  logic egress_axis_valid;
 
   // register file outputs
   chan_cfg_t [NUM_CHANNELS-1:0] regs_active_cfg;
@@ -107,10 +109,17 @@ module pg_cpm_demod
 
 
   pg_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(reset_sync_n)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rst_sync_n      (reset_sync_n),
+      .reset_port_ready(reset_port_ready)
   );
+
+  // a unit whose reset is already low when simulation starts sees no reset
+  // edge before the first clock, so TVALID is also gated with the release flop,
+  // which the raw reset clears
+  assign s_axis_tready = reset_port_ready;
+  assign m_axis_tvalid = egress_axis_valid && reset_port_ready;
 
   pg_apb_regs #(
       .COHERENT(COHERENT)
@@ -153,7 +162,6 @@ module pg_cpm_demod
       .clk                    (clk),
       .rst_n                  (reset_sync_n),
       .s_axis_tvalid          (s_axis_tvalid),
-      .s_axis_tready          (s_axis_tready),
       .s_axis_tdata           (s_axis_tdata),
       .s_axis_tid             (s_axis_tid),
       .regs_ingress_accept    (regs_ingress_accept),
@@ -314,7 +322,7 @@ module pg_cpm_demod
       .egress_regs_flush_done      (egress_regs_flush_done),
       .sched_egress_in_flight_total(sched_egress_in_flight_total),
       .egress_sched_free           (egress_sched_free),
-      .m_axis_tvalid               (m_axis_tvalid),
+      .m_axis_tvalid               (egress_axis_valid),
       .m_axis_tready               (m_axis_tready),
       .m_axis_tdata                (m_axis_tdata),
       .m_axis_tid                  (m_axis_tid),

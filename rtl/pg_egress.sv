@@ -204,10 +204,8 @@ module pg_egress
       .queue_axis_beat  (queue_axis_beat)
   );
 
-  // the output follows the reset level, as TREADY and PREADY do, so no beat
-  // transfers before the reset edge has reached the queue
-  assign m_axis_tvalid = queue_axis_valid && rst_n;
-  assign axis_queue_ready = m_axis_tready && rst_n;
+  assign m_axis_tvalid = queue_axis_valid;
+  assign axis_queue_ready = m_axis_tready;
 
   assign egress_sched_free = queue_free;
   assign m_axis_tdata = queue_axis_beat.data;

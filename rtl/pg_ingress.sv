@@ -7,7 +7,6 @@ module pg_ingress
     input  logic                                                     clk,
     input  logic                                                     rst_n,
     input  logic                                                     s_axis_tvalid,
-    output logic                                                     s_axis_tready,
     input  logic           [                 31:0]                   s_axis_tdata,
     input  logic           [        CHANNEL_W-1:0]                   s_axis_tid,
     input  logic           [         CHANNELS-1:0]                   regs_ingress_accept,
@@ -38,9 +37,6 @@ module pg_ingress
   logic [CHANNELS-1:0][WORD_ADDR_W-1:0] channel_push_word;
   sample_t [CHANNELS-1:0][WORD_SAMPLES-2:0] channel_stage_samples;
 
-  // the input never stalls, so tready follows the synchronized reset
-  assign s_axis_tready = rst_n;
-
   // input register
   logic beat_valid_s1;
   channel_t beat_channel_s1;
@@ -51,7 +47,7 @@ module pg_ingress
     if (!rst_n) begin
       beat_valid_s1 <= 1'b0;
     end else begin
-      beat_valid_s1 <= s_axis_tvalid && s_axis_tready;
+      beat_valid_s1 <= s_axis_tvalid;
     end
   end
 

@@ -29,7 +29,6 @@ module pg_ingress_checker
 ) (
     input logic                                                     clk,
     input logic                                                     rst_n,
-    input logic                                                     s_axis_tready,
     input logic           [     NUM_CHANNELS-1:0]                   regs_ingress_flush,
     input logic                                                     front_fifo_read_valid,
     input fifo_read_req_t                                           front_fifo_read_request,
@@ -207,12 +206,6 @@ module pg_ingress_checker
   `PG_INGRESS_INPUT(read_count_limit, !front_fifo_read_valid || read_count_within)
   `PG_INGRESS_INPUT(read_within_macro_level, !front_fifo_read_valid || read_within_level)
 
-  // reset and handshake
-  /* verilator lint_off SYNCASYNCNET */
-  tready_follows_reset :
-  assert property (@(posedge clk) s_axis_tready == rst_n);
-  /* verilator lint_on SYNCASYNCNET */
-
   // write queue occupancy
   logic load_within_limit;
   logic load_within_reserve;
@@ -301,7 +294,6 @@ endmodule
 bind pg_ingress pg_ingress_checker u_ingress_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .s_axis_tready          (s_axis_tready),
     .regs_ingress_flush     (regs_ingress_flush),
     .front_fifo_read_valid  (front_fifo_read_valid),
     .front_fifo_read_request(front_fifo_read_request),

@@ -4,7 +4,6 @@ module pg_softreset_checker
     input logic                                                clk,
     input logic                                                rst_n,
     input logic                                                s_axis_tvalid,
-    input logic                                                s_axis_tready,
     input logic           [   CHANNEL_W-1:0]                   s_axis_tid,
     input logic           [NUM_CHANNELS-1:0]                   regs_ingress_accept,
     input logic           [NUM_CHANNELS-1:0]                   regs_ingress_flush,
@@ -20,7 +19,7 @@ module pg_softreset_checker
     logic [FIFO_COUNT_W-1:0] level_with_beat;
     logic [FIFO_COUNT_W-1:0] level_with_beat_q;
 
-    assign beat_here = s_axis_tvalid && s_axis_tready && (s_axis_tid == CHANNEL_W'(channel));
+    assign beat_here = s_axis_tvalid && rst_n && (s_axis_tid == CHANNEL_W'(channel));
     assign consumed = (front_fifo_read_valid &&
         (front_fifo_read_request.channel == channel_t'(channel))) ?
         front_fifo_read_request.count : '0;
@@ -54,7 +53,6 @@ bind pg_ingress pg_softreset_checker u_softreset_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .s_axis_tvalid          (s_axis_tvalid),
-    .s_axis_tready          (s_axis_tready),
     .s_axis_tid             (s_axis_tid),
     .regs_ingress_accept    (regs_ingress_accept),
     .regs_ingress_flush     (regs_ingress_flush),

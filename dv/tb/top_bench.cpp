@@ -182,10 +182,16 @@ void Bench::tick() {
     if (top_->m_axis_tvalid) error("m_axis_tvalid high in reset");
     if (beat_fire) error("m_axis beat transferred in reset");
     if (top_->apb_pready && top_->apb_psel) error("apb_pready high in reset");
-  } else if (reset_release_cycle_ != 0 && cycle_ - reset_release_cycle_ < 8) {
-    const int since = int(cycle_ - reset_release_cycle_);
-    if (tready_low_after_reset_ < 0 && top_->s_axis_tready) tready_low_after_reset_ = since;
-    if (pready_low_after_reset_ < 0 && top_->apb_pready) pready_low_after_reset_ = since;
+  } else {
+    // TREADY is high from the third cycle after release until the next reset
+    const uint64_t since = cycle_ - reset_release_cycle_;
+    if (bool(top_->s_axis_tready) != (since >= 2))
+      error(std::string("s_axis_tready ") + (top_->s_axis_tready ? "high" : "low") + " " + std::to_string(since) +
+            " cycles after reset");
+    if (since < 8) {
+      if (tready_low_after_reset_ < 0 && top_->s_axis_tready) tready_low_after_reset_ = int(since);
+      if (pready_low_after_reset_ < 0 && top_->apb_pready) pready_low_after_reset_ = int(since);
+    }
   }
 
   top_->clk = 1;

@@ -32,7 +32,7 @@ prep -top pg_ingress_formal
 async2sync
 setundef -undriven -anyseq
 words: chformal -assert2assume c:*load_limit* c:*load_reserve*
-load: chformal -assert -remove c:*watch* c:*pointers* c:*pop_valid* c:*live_written* c:*no_overflow* c:*tready*
+load: chformal -assert -remove c:*watch* c:*pointers* c:*pop_valid* c:*live_written* c:*no_overflow*
 
 [files]
 rtl/pg_pkg.sv

@@ -21,7 +21,6 @@ module pg_ingress_formal
 
   assign rst_n = started;
 
-  logic s_axis_tready;
   logic [NUM_CHANNELS-1:0] drop;
   logic data_valid;
   sample_t [FIFO_READ_SAMPLES-1:0] data;
@@ -32,7 +31,6 @@ module pg_ingress_formal
       .clk                    (clk),
       .rst_n                  (rst_n),
       .s_axis_tvalid          (s_axis_tvalid),
-      .s_axis_tready          (s_axis_tready),
       .s_axis_tdata           (s_axis_tdata),
       .s_axis_tid             (s_axis_tid),
       .regs_ingress_accept    (accept),

@@ -21,16 +21,16 @@ module tb_ingress
 );
 
   pg_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(reset_sync_n)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rst_sync_n      (reset_sync_n),
+      .reset_port_ready(s_axis_tready)
   );
 
   pg_ingress u_ingress (
       .clk                    (clk),
       .rst_n                  (reset_sync_n),
       .s_axis_tvalid          (s_axis_tvalid),
-      .s_axis_tready          (s_axis_tready),
       .s_axis_tdata           (s_axis_tdata),
       .s_axis_tid             (s_axis_tid),
       .regs_ingress_accept    (regs_ingress_accept),
