@@ -225,6 +225,17 @@ frequency-good row of state 3, and the floor row of state 1 then re-seeds at
 the next window below the floor. The loss run needs no saturation, because a
 bad window that would take it to ``B`` ends tracking and clears it.
 
+Reset
+-----
+
+``pg_reset_sync`` synchronizes ``rst_n`` with two flops, and the second one
+resets every unit asynchronously. A third release flop, identical to the
+second, drives ``s_axis_tready`` and gates ``m_axis_tvalid`` in
+``pg_cpm_demod``, so neither output passes through the reset tree or through
+a unit, as the port budgets of the layout blocks require. ``apb_pready`` is
+gated with the synchronized reset inside ``pg_apb_regs``, which leaves that
+block a path from an input port to an output port.
+
 Layout sizes
 ------------
 
