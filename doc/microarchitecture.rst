@@ -230,11 +230,10 @@ Reset
 
 ``pg_reset_sync`` synchronizes ``rst_n`` with two flops, and the second one
 resets every unit asynchronously. A third release flop, identical to the
-second, drives ``s_axis_tready`` and gates ``m_axis_tvalid`` in
-``pg_cpm_demod``, so neither output passes through the reset tree or through
-a unit, as the port budgets of the layout blocks require. ``apb_pready`` is
-gated with the synchronized reset inside ``pg_apb_regs``, which leaves that
-block a path from an input port to an output port.
+second, drives ``s_axis_tready`` and gates ``m_axis_tvalid`` and
+``apb_pready`` in ``pg_cpm_demod``, so none of them passes through the reset
+tree or through a unit, as the port budgets of the layout blocks require.
+Synthesis keeps the two release flops apart.
 
 Layout sizes
 ------------

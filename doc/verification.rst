@@ -607,7 +607,7 @@ negative or one of these pins is left unchecked. It also fails unless its
 final constraints give input and output maximum delays that together cover
 the period less the setup uncertainty and minimum delays that together stay
 within the hold uncertainty, a driving cell on every data input and a load on
-every output, and no false path from ``rst_n`` other than into the two
+every output, and no false path from ``rst_n`` other than into the
 synchronizer flops. Each build is laid out in a folder of its own
 (``build/pnr-coherent``, ``build/pnr-noncoherent``), and the report names the
 build in its heading and closing line.

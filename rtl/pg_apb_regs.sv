@@ -354,11 +354,9 @@ module pg_apb_regs
     endcase
   end
 
-  // the reset also gates the flop output, so PREADY is low from the first
-  // edge of a reset even where simulation starts with the reset already low
   logic pready_q;
 
-  assign apb_pready = pready_q && rst_n;
+  assign apb_pready = pready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -32,6 +32,7 @@ module pg_cpm_demod
   logic reset_sync_n;
   logic reset_port_ready;
   logic egress_axis_valid;
+  logic regs_apb_ready;
 
   // register file outputs
   chan_cfg_t [NUM_CHANNELS-1:0] regs_active_cfg;
@@ -115,11 +116,12 @@ module pg_cpm_demod
       .reset_port_ready(reset_port_ready)
   );
 
-  // a unit whose reset is already low when simulation starts sees no reset
-  // edge before the first clock, so TVALID is also gated with the release flop,
-  // which the raw reset clears
+  // A unit whose reset is already low when simulation starts sees no reset
+  // edge before the first clock, so TVALID and PREADY are also gated with the
+  // release flop, which the raw reset clears.
   assign s_axis_tready = reset_port_ready;
   assign m_axis_tvalid = egress_axis_valid && reset_port_ready;
+  assign apb_pready = regs_apb_ready && reset_port_ready;
 
   pg_apb_regs #(
       .COHERENT(COHERENT)
@@ -132,7 +134,7 @@ module pg_cpm_demod
       .apb_paddr                 (apb_paddr),
       .apb_pwdata                (apb_pwdata),
       .apb_prdata                (apb_prdata),
-      .apb_pready                (apb_pready),
+      .apb_pready                (regs_apb_ready),
       .apb_pslverr               (apb_pslverr),
       .irq                       (irq),
       .regs_active_cfg           (regs_active_cfg),

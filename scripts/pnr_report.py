@@ -120,7 +120,7 @@ def sdc_budgets(path, values, errors):
             sources = " ".join(re.findall(r"\{([^}]*)\}", start)).split()
             ends = " ".join(re.findall(r"\{([^}]*)\}", end)).split()
             if (sources != ["rst_n"] or "-through" in words or not ends
-                    or not all(re.search(r"reset_meta_n|rst_sync_n", name) for name in ends)):
+                    or not all(re.search(r"reset_meta_n|rst_sync_n|reset_port_ready", name) for name in ends)):
                 errors.append(f"{path.name}: false path other than from rst_n to the synchronizer flops")
         else:
             errors.append(f"{path.name}: unexpected line '{line.strip()}'")

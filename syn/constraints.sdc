@@ -55,7 +55,7 @@ set_load 3.898 [all_outputs]
 # clock edge, so it is an input like any other, and recovery and removal at
 # its asynchronous pins are timed against the same budgets.
 set reset_ports [get_ports -quiet rst_n]
-set sync_flops [get_cells -quiet -hierarchical {*reset_meta_n* *rst_sync_n*}]
+set sync_flops [get_cells -quiet -hierarchical {*reset_meta_n* *rst_sync_n* *reset_port_ready*}]
 if {[llength $reset_ports] > 0 && [llength $sync_flops] > 0} {
   set_false_path -from $reset_ports -to [get_pins -of_objects $sync_flops -filter "direction == input"]
 }

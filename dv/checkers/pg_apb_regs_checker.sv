@@ -79,7 +79,7 @@ module pg_apb_regs_checker
     (apb_psel && apb_penable) |-> (access_cycles < 3'(ACCESS_CYCLES_MAX)));
 
   // reset held over an edge clears PREADY even without a reset edge
-  logic reset_seen;
+  logic reset_seen = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;

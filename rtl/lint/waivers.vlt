@@ -47,3 +47,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'det_stat
 
 // the monitor takes every error of a job but never the quadrature error of the frequency loop
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_lock_monitor.sv" -match "*'errors_s1'*"
+
+// the register-file checker starts its reset history known, so it can judge PREADY from the first edge
+lint_off -rule PROCASSINIT -file "*dv/checkers/pg_apb_regs_checker.sv" -match "*reset_seen*"
