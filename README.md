@@ -109,8 +109,8 @@ been measured, and checks that fail, are listed under known issues.
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.50 % of lines, 97.91 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | coherent build, on the RTL before the floor and loss runs and the size parameters of `pg_viterbi`, `pg_apb_regs`, `pg_error_detectors`, `pg_ingress` and `pg_lock_monitor`, whose defaults are proven unchanged: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane; 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build on the RTL before the floor and loss runs: 1,347,368 cells, 180,389.1 um2 including 19 macros (9,565.4 um2), WNS +256.6 ps and no violating endpoint, the worst in a filter lane's adder tree; 48 min and 5.1 GB. With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
-| layout | 11 of 23 blocks pass at both corners with every net routed and no DRC violation, among them `pg_farrow_reduced` with the Farrow's whole interpolation pipeline at +104.1 ps WC setup; the others did not finish, miss timing or were not run (see Layout below and known issues) | `make pnr`, `make pnr-report` |
-| netlist from X in Icarus | full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes, the detector split and the gating of `m_axis_tvalid` with the reset): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
+| layout with composed port budgets and the reset timed | three blocks pass at both corners with every net routed, no DRC violation and recovery and removal met: coherent `pg_vit_best`, noncoherent `pg_vit_best` and `pg_vit_reference_1end`; the other blocks have not been run with these constraints (see Layout below and known issues) | `make pnr`, `make pnr-report` |
+| netlist from X in Icarus | full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes, the detector split and the release flop of the handshake outputs): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
 | unit netlists inside the RTL top, bit-exact | Verilator with the functional cell models, every flop, latch and RAM word from a random start, GMSK and quaternary 2RC channels through acquisition into tracking, every output word, the lock state and the lock counters equal to the bit-true model: at gate level in passing runs are, in the coherent build, `pg_scheduler` with `pg_egress`, `pg_ingress`, `pg_viterbi` with `pg_bmu`, `pg_front_end`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor`, `pg_apb_regs` (its channel blocks as RTL), `pg_apb_channel` (all sixteen), `pg_mf_lane` (all three) and `pg_mf_bank` (its lanes as RTL), so every unit of the coherent build, and in the noncoherent build `pg_viterbi` (its phase reference as RTL), the phase reference `pg_vit_reference` alone, `pg_bmu`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor` and `pg_apb_regs` (its channel blocks, the same RTL in both builds, as RTL), so every unit whose RTL differs between the builds; 44,069 to 144,035 cells a run (see the verification chapter, Unit netlists in the RTL top) | `make gate-units` |
 
@@ -142,36 +142,44 @@ pins are timed.
 
 ### Layout
 
-`make pnr` takes each block through the OpenROAD flow for ASAP7 from
-`syn/config.mk` and `syn/constraints.sdc` at 600 MHz, and `make pnr-report`
-prints routed nets, router DRC violations and setup and hold slack at the
-slow (WC) and fast (BC) corners from the flow's reports. The whole design and
-the units above about 40,000 cells are too large to route on a machine of 24 GB, so they are
-run through their repeated sub-blocks. Slack is in ps.
+`make pnr` takes each block of a build through the OpenROAD flow for ASAP7
+from `syn/config.mk` and `syn/constraints.sdc` at 600 MHz into
+`build/pnr-coherent` or, with `BUILD=noncoherent`, `build/pnr-noncoherent`.
+`make pnr-report` prints routed nets, router DRC violations, setup, hold,
+recovery and removal slack at the slow (WC) and fast (BC) corners, and
+checks that the port budgets in each block's final constraints compose. The
+whole design and the units above about 40,000 cells are too large to route
+on a machine of 24 GB, so they are run through their repeated sub-blocks.
+The noncoherent build lays out only the blocks whose logic differs from the
+coherent build. Slack is in ps.
 
-| block | run as | cells | DRC | WC setup, hold | BC setup, hold | result |
-|---|---|---|---|---|---|---|
-| `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 9,740 | 0 | 6.2, 27.1 | 346.8, 13.7 | pass on the present RTL with `REF_FLOOR` and the new `LOCK_WINDOW` fields (20 min, 3.8 GB) |
-| `pg_bmu_project` | one of four in `pg_bmu` | 7,649 | 0 | 11.0, 40.4 | 596.7, 9.3 | pass on the present RTL |
-| `pg_vit_best` | whole, in `pg_viterbi` | 1,165 | 0 | 365.5, 44.9 | 779.4, 25.1 | pass on the present RTL (5 min, 1.3 GB) |
-| `pg_det_project` | one of ten in `pg_error_detectors` | 4,843 | 0 | 147.6, 41.2 | 945.5, 20.7 | pass on the present RTL (24 min, 2.1 GB) |
-| `pg_loop_gain` | one of four in `pg_loop_filters` | 3,846 | 0 | 103.2, 68.5 | 656.3, 37.3 | pass on the present RTL (19 min, 3.0 GB) |
-| `pg_scheduler` | whole | 19,086 | 0 | 114.8, 26.9 | 665.5, 15.6 | pass with the clock pin on M6 (67 min, 7.4 GB), on the RTL before the channel configuration grew by the false-lock band, the gain schedule, the refinement limit and the floor and loss fields, which the scheduler leaves unused |
-| `pg_ingress_write_queue` | whole, in `pg_ingress` | about 20,000 | | | | not finished: both runs of this tree were stopped before detailed routing to free the machine, and an earlier run did not finish |
-| `pg_det_queue` | whole (8 entries of 486 bits) | 19,346 | 0 | 315.6, 58.3 | 698.9, 28.0 | pass on the present RTL. Its detailed routing stopped at a 6 GB cap with four threads and was resumed from global routing with two (42 min for the resumed part, 6.5 GB) |
-| `pg_egress` | whole | 27,853 | | | | not finished |
-| `pg_det_lock_stats` | at two of its four projections (`Y_W` 19, `SUM_W` 22) | 25,193 | | | | not run at this size. Whole (34,185 cells with its four projections) its first attempt stopped at its 10 GB address-space cap in detailed routing after 38 min (9.5 GB resident) |
-| `pg_vit_acs` | whole, in `pg_viterbi` | 22,511 | 0 | -4.8, 42.6 | 592.8, 27.6 | fail in its second attempt, every net routed, on the present RTL before Booth mapping, which this unit does not use (45 min, 6.8 GB). The failing path starts at the input `start_state_s1`, which selects the old metric of every branch and fans out through three buffers to about 130 loads after its input budget of 30 % of the period. The first attempt stopped at its 5 GB cap in detailed routing |
-| `pg_farrow_reduced` | `pg_farrow` at two outputs, a 7-sample line, two history rows and two job slots, with the whole interpolation pipeline | 26,853 | 0 | 104.1, 41.1 | 771.4, 21.9 | pass on the present RTL with Booth multipliers (52 min, 8.1 GB) |
-| `pg_mf_lane_6tap` | one `pg_mf_lane` at 6 taps | 27,078 | | | | not run |
-| `pg_profile_store_2profile` | `pg_profile_store` at two profiles | 27,404 | | | | not run |
-| `pg_bmu_reduced` | `pg_bmu` at one branch end, two projections and one channel and profile of configuration | 19,151 | 0 | 305.5, 40.0 | 930.6, 19.7 | pass (46 min, 5.9 GB), on the RTL before the channel configuration grew by the floor and loss fields, which this unit leaves unused |
-| `pg_viterbi_reduced` | `pg_viterbi` at two ending states a cycle (eight states) and two channels and profiles of configuration | 22,580 | | | | not run |
-| `pg_apb_regs_reduced` | `pg_apb_regs` at two channels and one profile | 35,394 | | | | not run |
-| `pg_ingress_reduced` | `pg_ingress` at eight channels and four write-queue words | 26,938 | | | | not run |
-| `pg_lock_monitor_reduced` | `pg_lock_monitor` (49,246 cells) at four channels | 20,838 | 0 | 386.9, 28.9 | 757.2, 15.0 | pass with the floor and loss runs (43 min, 6.7 GB), on the RTL before the lock monitor was split into three files, which eqy proved equivalent at four and sixteen channels in both builds |
-| `pg_sample_fifo` | whole, in `pg_ingress` | 10,850 | 0 | 510.7, 53.3 | 573.0, 12.8 | pass in its second attempt on the present RTL, with hold repaired again after global routing with a 30 ps margin for this block alone (`syn/config.mk`), which added 498 hold buffers. Its detailed routing stopped at an 8 GB cap with four threads and was resumed from global routing with two (49 min for the resumed part, 6.2 GB). The first attempt missed BC hold by 14.1 ps from the write-data inputs to the RAM macros, because the clock tree of the reference register grows about 25 ps faster at BC once wires are routed while the macros' clock branch of delay buffers barely changes |
-| `pg_admission`, `pg_mf_line_ram` (one of four line banks), `pg_nco_derotator` at two of its four lanes | whole or as stated | | | | | not run |
+Each block is timed alone, with input and output maximum delays of half the
+period, an input minimum of 20 ps and an output minimum of -20 ps, taken from
+the clock at one of its own flops, a BUFx2 driving every input and 3.898 fF
+on every output. A path between two blocks is therefore covered by the checks
+of both, with 40 ps of setup and 10 ps of hold left for the wire and clock
+skew between them. The synchronized reset enters every block as such an
+input, so recovery and removal are checked at every asynchronous pin. The top
+level is not laid out, so the wire and skew between blocks and the reset
+distribution from `pg_reset_sync` to each unit are budgets that an assembled
+chip must meet, not checked results (listed).
+
+| build | block | run as | cells | DRC | WC setup, hold | BC setup, hold | WC, BC recovery and removal | result |
+|---|---|---|---|---|---|---|---|---|
+| coherent | `pg_vit_best` | whole, in `pg_viterbi` | 1,168 | 0 | 81.2, 53.7 | 466.5, 29.9 | 726.7, 35.3; 759.6, 20.2 | pass (5 min, 1.3 GB) |
+| noncoherent | `pg_vit_best` | whole, in `pg_viterbi`, at its noncoherent payload | 2,057 | 0 | 79.1, 44.7 | 436.3, 25.6 | 700.1, 40.9; 747.6, 21.7 | pass (4 min, 1.7 GB) |
+| noncoherent | `pg_vit_reference_1end` | `pg_vit_reference` (about 105,000 cells) at one branch end | 26,276 | 0 | 176.3, 47.9 | 486.9, 22.3 | 680.2, 41.2; 738.3, 20.3 | pass in its third attempt (36 min, 8.3 GB, detailed routing with two threads). The first two stopped in detailed routing at a 7 GB cap |
+
+Every other block of both builds (23 coherent, 8 noncoherent, listed in
+`syn/syn.mk`) has not been run with these constraints. Under the earlier
+constraints, whose port budgets of 30 % of the period on each side did not
+compose and which left the reset untimed, 11 of the 23 coherent blocks
+passed (`pg_apb_channel`, `pg_bmu_project`, `pg_vit_best`, `pg_det_project`,
+`pg_loop_gain`, `pg_scheduler`, `pg_det_queue`, `pg_farrow_reduced`,
+`pg_bmu_reduced`, `pg_lock_monitor_reduced`, `pg_sample_fifo`), `pg_vit_acs`
+missed WC setup by 4.8 ps, and the others did not finish or were not run.
+Blocks of about 20,000 cells took 6 to 8 GB and 45 to 70 minutes with two
+routing threads.
 
 `pg_farrow`, `pg_mf_lane`, `pg_profile_store`, `pg_bmu`, `pg_viterbi`,
 `pg_apb_regs`, `pg_ingress`, `pg_lock_monitor`, `pg_det_lock_stats` and
@@ -183,9 +191,8 @@ that its layout timing is unchecked: the top-level logic of
 queue entries, most of it its FDD and lock statistics), `pg_loop_filters`
 (38,694 cells at two channels, 15,631 of them in its four gains),
 `pg_front_end` and `pg_mf_bank`, whose sub-units are too large even at their
-smallest sizes for a block of about 30,000 cells, and the paths between
-units, which are checked only against port budgets of 30 % of the period.
-These need a hierarchical layout that places the routed sub-blocks as macros.
+smallest sizes for a block of about 30,000 cells. These need a hierarchical
+layout that places the routed sub-blocks as macros.
 
 ## Release 1.0
 
@@ -206,15 +213,16 @@ Checked against the release rule of the requirements:
 | no known data corruption or hang | met on the known-issues list. Every channel of every test is bit-exact against the bit-true model. A listed lock failure (a late lock or a wait at a timing false point of noncoherent 3RC at 10 dB) keeps the channel running, judged every window and re-seeded by the monitor, and a commit or soft reset restarts it. Samples of a channel whose input stops are held until input resumes |
 | targets measured | detection loss (the BER curve from the bit-true model, which an RTL segment of 143,264 symbols matches word for word), GMSK acquisition, false lock, isolation and the service bound are met. Quaternary acquisition from a quarter of the symbol rate is missed and listed |
 | correctness properties | S-curves of every detector of both builds within 5 % (`make target-scurves`). Path metrics proven not to overflow at 2, 4 and 8 states, and at 16 states as per-state lemmas whose induction over symbols is argued by hand (listed). NCO wrap checked bit-exact in `make unit-front-end`. Service bound proven at four channels |
-| `make pnr` for every block | not met: 11 of 23 blocks pass, three of them on earlier RTL, and the top-level logic of four units lies in no block (listed) |
+| `make pnr` for every block | not met: with the composed port budgets and the timed reset, 1 of 23 coherent and 2 of 8 noncoherent blocks pass and the others have not been run, some blocks keep input-to-output paths that these budgets cannot pass, the top-level logic of four units lies in no block, and the assembled chip is not timed (listed) |
 | synthesized netlist in one top-level test | met unit by unit (`make gate-units`): every unit of the coherent build, and every unit whose RTL differs in the noncoherent build, has passed inside the RTL top at gate level, bit-exact against the bit-true model, the noncoherent `pg_viterbi` and `pg_bmu` runs on the RTL before the floor and loss runs. The full-size netlist has not been simulated, because it does not fit a gate-level simulation beside other work on a machine of 24 GB (listed) |
-| netlist from X in Icarus leaves reset with every control output known | met on the full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes and the detector split), not run on the present RTL or in the noncoherent build. Its compile takes 12.4 GB, so it needs the machine alone |
+| netlist from X in Icarus leaves reset with every control output known | met on the full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes and the detector split), and on the present RTL only on the netlist that Yosys elaborates from the RTL, not on a synthesized netlist of the present RTL or in the noncoherent build. Its compile takes 12.4 GB, so it needs the machine alone |
 | full-size synthesis meets 600 MHz before placement | met in both builds on the RTL before the floor and loss runs. On the present RTL only the changed unit was synthesized (`pg_lock_monitor`, +645.5 ps) |
 | RTL rules of the deliverable | every RTL file is as Verible formats it (`make lint`), and no file holds more than about 600 lines of logic since the lock monitor was split into three files, proven equivalent by eqy in both builds at 4 and 16 channels |
 
 Release 1.0 is therefore not declared. The lines that keep it back are
-the layout of the blocks that have not passed and of the logic that lies
-in no block, and the full-size synthesis and the netlist from X, which
+the layout of the blocks that have not passed or not run with the composed
+port budgets and of the logic that lies in no block, the timing of the
+assembled chip, and the full-size synthesis and the netlist from X, which
 have not run on the present RTL. Each is listed below.
 
 ## Known issues
@@ -233,9 +241,13 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, (a tuning run of the double-precision model that is not kept as a make target), against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol in the coherent build and 3e-3 in the noncoherent build, figures of an earlier tree that `make signal-tuning-3rc` remeasures (on the present tree coherent 3RC acquires from 1e-2 in 69 of 80 runs at 20 dB and 67 of 80 at 12 dB). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (a tuning run of the double-precision model that is not kept as a make target) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
-| Layout passes for 11 of 23 blocks (`make pnr-report`) | `pg_farrow_reduced` (with Booth multipliers), `pg_sample_fifo`, `pg_det_queue`, `pg_apb_channel`, `pg_vit_best`, `pg_bmu_project`, `pg_det_project` and `pg_loop_gain` pass on the present RTL, `pg_lock_monitor_reduced` on the RTL before the lock monitor was split into three files (proven equivalent), `pg_bmu_reduced` on the RTL before the floor and loss fields, which it leaves unused, and `pg_scheduler` with its clock pin on M6 on the RTL before the channel configuration grew by the false-lock band, the gain schedule, the refinement limit and the floor and loss fields, which the scheduler leaves unused. `pg_vit_acs` routes with no DRC violation in its second attempt but misses WC setup by 4.8 ps on the input `start_state_s1`, which fans out to about 130 loads after its input budget of 30 % of the period (its first attempt stopped at a 5 GB cap). `pg_sample_fifo` passes on the present RTL in its second attempt, with hold repaired again after global routing. `pg_egress` did not finish in either of two attempts, and its cause has not been found. `pg_ingress_write_queue` has not finished. The whole `pg_det_lock_stats` (34,185 cells) stopped at its 10 GB memory cap in detailed routing, and it now runs at two projections. `pg_admission`, one line bank, the two-lane derotator and the six reduced blocks not listed above were not run, because one layout runs at a time within memory and a block of about 20,000 cells takes 45 to 60 minutes of routing with two threads. Detailed routing with four threads needed about a quarter more memory than with two (`pg_sample_fifo` over 8 GB against 6.4 GB). The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` and the logic between units lie in no block |
+| Layout with the composed port budgets and the timed reset passes for three blocks and has not run for the others (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. The other 22 coherent and 6 noncoherent blocks have not been run with these constraints, because layouts run one or two at a time within memory and a block of about 20,000 cells takes 45 to 70 minutes. Under the earlier constraints, whose budgets did not compose and which left the reset untimed, 11 of the 23 coherent blocks passed, `pg_vit_acs` missed WC setup by 4.8 ps on its input `start_state_s1` (which fans out to about 130 loads), `pg_egress` and `pg_ingress_write_queue` did not finish in two attempts each, the whole `pg_det_lock_stats` stopped at its 10 GB cap, and the rest were not run. With the grown channel configuration `pg_scheduler` needs a utilization of 18 % for its pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block |
+| A path from an input port straight to an output port cannot meet the composed budgets, and such paths remain in some blocks (found by a structural probe in Yosys with the flops removed, not by layout) | Layout blocks: `pg_sample_fifo` (`fifo_queue_write_ready` from `queue_fifo_write_word`), `pg_apb_channel` (`apb_read_data` from `apb_word` and four status inputs) and `pg_profile_store` (`profile_read_data` from `profile_index` and `profile_word`). Inside units, where only a layout of the sub-module alone would see them: `pg_front_end` (`front_loop_read_*`), `pg_scheduler_arbiter`, `pg_lock_rules` and `pg_sine_table`. `pg_mf_bank` was not probed, because the probe ran out of its memory cap. Each needs a register at one side of the port in the RTL. The chip's handshake outputs no longer pass through a unit: TREADY comes from a release flop of its own, which also gates TVALID and PREADY |
+| The assembled chip is not timed, so the margins between blocks are budgets, not results | The top level is not laid out. Wire and clock skew between two blocks must stay within 40 ps at setup and 10 ps at hold, and the reset distribution from `pg_reset_sync` must reach each unit's `rst_n` within its input budget of 833 ps. Each block's port delays are taken from the clock at one of its own flops, whose latency after clock tree synthesis differs from block to block (124 ps at WC in the coherent `pg_vit_best`) and is not reported. A route of 100 um between blocks with one BUFx2 driver takes about 80 ps by estimate, so long links between units would need a register or the assembled design timed with the routed blocks |
+| The error-detector checker sees a context start only as a job 0 of age 0, and two checkers compare 32-bit job numbers | `push_not_repeated` requires every push to be the next job of its channel or a job 0 of age 0, so a job 0 pushed twice within one context is not caught. Catching it needs the context-start strobe at the unit. The filter-bank and Viterbi checkers compare job numbers where the RTL uses the saturating age, so they would fire on legal input after 2^32 jobs of one channel (about 229 s of one channel at 600 MHz), which no simulation reaches |
+| Noncoherent 2RC holds only about 17 ppm of sample-rate offset in tracking, by the formula of the datapath chapter (Loop settings), not measured | Its timing threshold is 0.0043 symbol against 0.1 for the other modes, so with a first-order tracking timing loop at B T_s = 1e-3 its mean timing error reaches the threshold at about 17 ppm, beyond which a channel reports losses and locks every few windows while its decisions stay right |
 | Full-size synthesis has not run on the present RTL (`make synth`, `make synth BUILD=noncoherent`) | Both builds met 600 MHz before placement on the RTL before the floor and loss runs (+280.5 ps and +256.6 ps). Since then the lock monitor and the channel configuration grew, and only the lock monitor was synthesized again (49,246 cells, +645.5 ps). The runs take 3.0 to 5.1 GB and 34 to 48 minutes, and the memory went to layout blocks instead |
-| The netlist from X has not run on the present RTL or in the noncoherent build (`make gate-x`) | It passed on the full-size coherent netlist of an earlier RTL (1,179,026 cells), before the control fixes, the detector split and the gating of `m_axis_tvalid` with the reset, which is an output that the check watches. Its Icarus compile takes 12.4 GB, so it needs the machine without a layout beside it |
+| The netlist from X has not run on the present RTL or in the noncoherent build (`make gate-x`) | It passed on the full-size coherent netlist of an earlier RTL (1,179,026 cells), before the control fixes, the detector split and the release flop that now drives TREADY and gates TVALID and PREADY, outputs that the check watches. On the present RTL it passes on the netlist that Yosys elaborates from the RTL, with TREADY first high two cycles after release. Its Icarus compile takes 12.4 GB, so it needs the machine without a layout beside it |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | Some unit-netlist runs inside the RTL top are on the RTL before the floor and loss runs (`make gate-units`) | The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are on the RTL before the floor and loss runs, with both fields 0. Every coherent run and the other noncoherent runs are on the RTL with them. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Translation takes about 20 kB a cell, so a run fits about 240,000 cells under a 5 GB limit |
 | For GMSK the noncoherent TED and the monitor TED cross zero at a delay of about -0.05 symbol (`make target-scurves`) | The coherent TED crosses at zero. The bit-true and double-precision models agree, so this is the specified detector, and a noncoherent channel tracks about 0.05 symbol from the coherent timing point. Its cost is inside the noncoherent BER figures above |
