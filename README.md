@@ -99,7 +99,7 @@ been measured, and checks that fail, are listed under known issues.
 | isolation, twelve channels at 10 Msym/s with one reconfigured, one flooded or one fed noise | eleven neighbours identical beat for beat to their solo runs on the RTL in both builds; worst lag 3 jobs (allowance 5) and 35 decisions (allowance 71). The allowances are the fixed lag of the staging word, the scheduler bound, the jobs in flight and the output word, plus the requirement's one symbol per 10,000 (verification chapter, Isolation) | `make test-top` (`isolate_*`) |
 | 50 ksym/s channel beside eleven at 10 Msym/s | bit-exact in both builds; longest wait with credit 45 cycles (bound 116 coherent, 120 noncoherent), longest credit-limited wait 11,316 cycles (bound 11,356) | `make test-top` (`slow_channel`) |
 | soft reset under full traffic, access and beat in the first cycle after it | neighbours identical to their solo runs, every dropped beat counted, six contexts with at least 200 decisions after each reset | `make test-top` (`reset_neighbours`) |
-| commits, soft resets, shadow writes and the output reserve where they meet | output queue filled to its reserve under long stalls, flushes racing grants in every slot phase, soft reset during a flush, shadow writes during admission, `CMD.commit` in the apply cycle, jobs in flight at a soft reset and out-of-range profile headers, all passing in both builds with every word bit-exact | `make test-top` (`reserve_*`, `reset_*`, `shadow_admission`, `commit_at_apply`, `profile_header`) |
+| commits, soft resets, shadow writes and the output reserve where they meet | output queue filled to its reserve under long stalls, flushes racing grants in every slot phase, soft reset during a flush, shadow writes during admission, `CMD.commit` in the apply cycle, jobs in flight at a soft reset, out-of-range profile headers, and a context that ends at its first job and is replaced by one whose first job has the same descriptor, all passing in both builds with every word bit-exact | `make test-top` (`reserve_*`, `reset_*`, `shadow_admission`, `commit_at_apply`, `profile_header`, `context_replace`) |
 | timing slip at the Farrow base point, +-1,500 ppm and seven timing steps, with the frequency loop off and the tracking timing gain raised to the acquisition gain (the loop files hold about 400 ppm in tracking, datapath chapter, Loop settings) | SLIP_COUNT equal to the model, at least five slips in tracking at each offset, bit error rate at most 1e-3 after lock and in the windows right after slips | `make test-top` (`timing_slip`) |
 | scheduler service bound | proved by 12-step induction at four channels | `make formal` (`formal-scheduler`) |
 | path-metric spread | proved by induction, one lemma per task, on every two- and four-state table with two or four branches that merges within two or four symbols and every eight-state table with two branches that merges within three, with 6-bit metrics and branch metrics free within +-3; cover tasks reach the bound; exact selection at full width by BMC at depth 5 on two states | `make formal` (`formal-viterbi`) |
