@@ -7,34 +7,37 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 # Before placement the synchronized reset is one unbuffered net that reaches
-# every flop, so its delay means nothing until the layout flow buffers it.
-# Only data pins are timed here: recovery and removal checks are left out, and
-# so are the data paths that start at the reset synchronizer (the port ready
-# signals that are held low in reset). A unit gets its reset from a port that
-# the SDC already leaves untimed.
+# every flop. In the top it leaves the synchronizer, and in a unit it enters at
+# the rst_n port. Its slew would reach every gate that also uses the reset as
+# data (the ready outputs gated with it) and, through them, paths from other
+# start points, so the arcs from its load pins are disabled until the layout
+# flow buffers it. Recovery and removal are checked after layout.
 set sta_recovery_removal_checks_enabled 0
+set block [ord::get_db_block]
+set reset_nets {}
 set reset_sources [get_cells -quiet -hierarchical {*rst_sync_n*}]
 if {[llength $reset_sources] > 0} {
-  set_false_path -from $reset_sources
-  # The slew of the unbuffered net would reach every gate that also uses the
-  # reset as data (the ready outputs gated with it) and, through them, paths
-  # from other start points, so the arcs from its load pins are disabled too.
   set reset_nets [get_nets -of_objects [get_pins -of_objects $reset_sources -filter "direction == output"]]
-  set_disable_timing [get_pins -of_objects $reset_nets -filter "direction == input"]
-  set reset_note "data pins only, no recovery or removal check and no path from the\
-    [llength $reset_sources] reset synchronizer flop(s), because before placement the\
-    synchronized reset is one unbuffered net"
-} else {
-  set reset_note "data pins only, no recovery or removal check, and the reset comes from\
-    a port that the SDC leaves untimed"
+  set reset_origin "the [llength $reset_sources] reset synchronizer flop(s)"
+} elseif {[$block findBTerm rst_n] ne "NULL" && [[$block findBTerm rst_n] getNet] ne "NULL"} {
+  set reset_nets [get_nets [[[$block findBTerm rst_n] getNet] getName]]
+  set reset_origin "the rst_n port"
 }
+if {[llength $reset_nets] == 0} {
+  puts stderr "report_timing.tcl: no reset synchronizer and no rst_n port found"
+  exit 1
+}
+set reset_loads [get_pins -of_objects $reset_nets -filter "direction == input"]
+set_disable_timing $reset_loads
+set reset_note "data pins only, with no recovery or removal check and no arc from\
+  the [llength $reset_loads] load pins of the reset net from $reset_origin, because\
+  before placement that net is unbuffered"
 puts "report_timing.tcl: $reset_note"
 
 set summary_file $::env(TIMING_SUMMARY)
 set report_file [file join [file dirname $summary_file] timing_paths.rpt]
 
 # cell count and area
-set block [ord::get_db_block]
 set dbu [$block getDefUnits]
 set cells 0
 set macros 0
@@ -65,6 +68,26 @@ set wns [worst_slack -max -corner $corner]
 set tns [total_negative_slack -max -corner $corner]
 set violators [sta::endpoint_violation_count max]
 
+# Worst setup path from an input port and to an output port. Path ends do not
+# outlive the next search, so each is read at once.
+set port_lines {}
+set port_reports {}
+foreach {kind ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  if {$kind eq "input"} {
+    set port_paths [find_timing_paths -from $ports -path_delay max -corner $corner]
+  } else {
+    set port_paths [find_timing_paths -to $ports -path_delay max -corner $corner]
+  }
+  if {[llength $port_paths] == 0} {
+    lappend port_lines "${kind}_max_path none"
+    continue
+  }
+  set port_path [lindex $port_paths 0]
+  set port_pin [get_full_name [get_property $port_path [expr {$kind eq "input" ? "startpoint" : "endpoint"}]]]
+  lappend port_lines [format "%s_max_path %.1f %s" $kind [get_property $port_path slack] $port_pin]
+  lappend port_reports $kind $port_pin
+}
+
 # full report
 sta::redirect_file_begin $report_file
 puts "timed: $reset_note\n"
@@ -72,6 +95,15 @@ report_checks -path_delay max -corner $corner -group_path_count 5 \
   -format full_clock_expanded -fields {slew cap fanout} -digits 1
 report_checks -path_delay max -corner $corner -group_path_count 50 \
   -endpoint_path_count 1 -format end -digits 1
+foreach {kind pin} $port_reports {
+  if {$kind eq "input"} {
+    report_checks -path_delay max -corner $corner -from [get_ports $pin] \
+      -format full_clock_expanded -fields {slew cap fanout} -digits 1
+  } else {
+    report_checks -path_delay max -corner $corner -to [get_ports $pin] \
+      -format full_clock_expanded -fields {slew cap fanout} -digits 1
+  }
+}
 sta::redirect_file_end
 report_checks -path_delay max -corner $corner -format full_clock_expanded -fields {fanout} -digits 1
 
@@ -89,6 +121,9 @@ puts $channel "violating_endpoints $violators"
 puts $channel [format "worst_slack %.1f" $worst_slack]
 puts $channel "worst_start $worst_start"
 puts $channel "worst_end $worst_end"
+foreach line $port_lines {
+  puts $channel $line
+}
 puts $channel "timed $reset_note"
 close $channel
 puts "summary in $summary_file, paths in $report_file"
