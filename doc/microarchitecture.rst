@@ -137,13 +137,15 @@ Scheduler
 
 Each channel has a credit counter (28 bits, 24 fraction bits, in jobs). Every
 cycle it gains ``(SYMRATE * 7606) >> 8``, which is the configured symbol rate
-times 17/16 divided by 600 MHz, and it saturates at 4.0 jobs. A grant costs
-1.0. A channel is eligible when it is enabled, not held by the register file,
-its partition holds at least 13 samples in the macro, its credit is at least
-1.0, its last grant is at least 8 slots old, it has fewer than 3 jobs in
+times 17/16 divided by 600 MHz, and it saturates at 4.0 jobs. The symbol rate
+is registered as it enters the scheduler and the product is formed in the next
+cycle, so the gain follows the active configuration two cycles later. A grant
+costs 1.0. A channel is eligible when it is enabled, not held by the register
+file, its partition holds at least 13 samples in the macro, its credit is at
+least 1.0, its last grant is at least 8 slots old, it has fewer than 3 jobs in
 flight, and the output reserve covers every job in flight plus one. At the
-first cycle of each slot one eligible channel is granted, in round-robin
-order starting after the last grant.
+first cycle of each slot one eligible channel is granted, in round-robin order
+starting after the last grant.
 
 The scheduler owns the output reserve. It gives the egress the number of
 reserved entries, which counts every job in flight and also the job whose

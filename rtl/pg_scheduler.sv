@@ -51,31 +51,33 @@ module pg_scheduler
   assign slot_grant_s0    = (slot_phase == 2'd3);
 
   // credit rate from the active symbol rate
-  // the constant multiply is split over two registered stages; the rate
-  // only changes at a commit, while the channel has nothing in flight
-  logic [NUM_CHANNELS-1:0][RATE_PRODUCT_W-1:0] rate_high_r1;
-  logic [NUM_CHANNELS-1:0][RATE_PRODUCT_W-1:0] rate_low_r1;
+  // The symbol rate is registered at the port and multiplied in the second
+  // stage, to keep the adders out of the input budget. The rate only changes
+  // at a commit, while the channel has nothing in flight.
+  logic [NUM_CHANNELS-1:0][SYMRATE_W-1:0] symrate_r1;
   logic [NUM_CHANNELS-1:0][RATE_W-1:0] credit_rate;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_rate
     logic [RATE_PRODUCT_W-1:0] symrate_wide;
+    logic [RATE_PRODUCT_W-1:0] rate_high;
+    logic [RATE_PRODUCT_W-1:0] rate_low;
     // verilator lint_off UNUSEDSIGNAL
     logic [RATE_PRODUCT_W-1:0] rate_product;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign symrate_wide = RATE_PRODUCT_W'(regs_active_cfg[c].symrate_ksps);
-    assign rate_product = rate_high_r1[c] - rate_low_r1[c];
-
     // 7606 = 8192 - 512 - 64 - 8 - 2
+    assign symrate_wide = RATE_PRODUCT_W'(symrate_r1[c]);
+    assign rate_high = (symrate_wide << 13) - (symrate_wide << 9);
+    assign rate_low = (symrate_wide << 6) + (symrate_wide << 3) + (symrate_wide << 1);
+    assign rate_product = rate_high - rate_low;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rate_high_r1[c] <= '0;
-        rate_low_r1[c]  <= '0;
-        credit_rate[c]  <= '0;
+        symrate_r1[c]  <= '0;
+        credit_rate[c] <= '0;
       end else begin
-        rate_high_r1[c] <= (symrate_wide << 13) - (symrate_wide << 9);
-        rate_low_r1[c]  <= (symrate_wide << 6) + (symrate_wide << 3) + (symrate_wide << 1);
-        credit_rate[c]  <= rate_product[RATE_PRODUCT_W-1:8];
+        symrate_r1[c]  <= regs_active_cfg[c].symrate_ksps;
+        credit_rate[c] <= rate_product[RATE_PRODUCT_W-1:8];
       end
     end
   end
