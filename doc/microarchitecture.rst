@@ -154,6 +154,12 @@ the job is counted as in flight. A flushed partial word is pushed only into
 a free entry beyond that number, so a flush and a grant never take the same
 entry.
 
+The output queue holds a pushed beat in a staging register for one cycle
+before it writes the beat into its entry, and it reads the head from that
+register while the beat waits. The write enables of the 48 entries then
+follow registers instead of the discard and flush inputs, and every output
+keeps its cycle.
+
 A backlogged channel, one that is enabled and not held and whose partition
 holds at least 13 samples, is granted within
 ``max(Wc, Ws, Wf) + 15`` slots of becoming backlogged, where ``Wc`` is the

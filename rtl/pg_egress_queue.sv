@@ -40,12 +40,30 @@ module pg_egress_queue
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (packer_queue_push) begin
-      entry_beat[write_pointer] <= packer_queue_beat;
+  // The push decision arrives late from the ports, so a pushed beat is held
+  // for a cycle before it is written into its entry. The head is taken from
+  // the held beat while it waits, so the output sees every push at once.
+  logic staged_valid;
+  logic [POINTER_W-1:0] staged_pointer;
+  logic [BEAT_W-1:0] staged_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_valid <= 1'b0;
+    end else begin
+      staged_valid <= packer_queue_push;
     end
   end
 
-  assign queue_axis_beat = entry_beat[read_pointer];
+  always_ff @(posedge clk) begin
+    staged_pointer <= write_pointer;
+    staged_beat    <= packer_queue_beat;
+    if (staged_valid) begin
+      entry_beat[staged_pointer] <= staged_beat;
+    end
+  end
+
+  assign queue_axis_beat = (staged_valid && (staged_pointer == read_pointer)) ? staged_beat :
+      entry_beat[read_pointer];
 
 endmodule
