@@ -1,3 +1,10 @@
+set summary_file $::env(SIGNOFF_SUMMARY)
+set report_file [file join [file dirname $summary_file] signoff_paths.rpt]
+
+# The summary of an earlier run is removed first, so that a run that stops
+# before writing its own leaves no summary to pass.
+file delete -force $summary_file
+
 # Both corners are timed on the routed design with the parasitics that the
 # flow extracted in its final step, and with propagated clocks.
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -9,9 +16,6 @@ if {![file exists $spef]} {
 }
 read_spef $spef
 set_propagated_clock [all_clocks]
-
-set summary_file $::env(SIGNOFF_SUMMARY)
-set report_file [file join [file dirname $summary_file] signoff_paths.rpt]
 
 set channel [open $summary_file w]
 puts $channel "design [[ord::get_db_block] getName]"
@@ -31,6 +35,67 @@ foreach pin [all_registers -async_pins] {
   }
 }
 puts $channel "async_pins $async_pins"
+
+# early and late arrival of the rising clock edge at a clock pin
+proc clock_arrival {pin corner} {
+  sta::redirect_string_begin
+  report_arrival -scene $corner -digits 3 $pin
+  set text [sta::redirect_string_end]
+  if {![regexp {\(clk \^\) r ([-0-9.]+):([-0-9.]+)} $text -> early late]} {
+    puts stderr "pnr_timing.tcl: no clock arrival at [get_full_name $pin] at $corner: $text"
+    exit 1
+  }
+  return [list $early $late]
+}
+
+# Latency is read on the rising edge only, so a register clocked on the
+# falling edge stops the run rather than being reported half a period late.
+set register_clocks [all_registers -edge_triggered -clock_pins]
+set falling [all_registers -edge_triggered -fall_clock [get_clocks clk] -clock_pins]
+if {[llength $falling] > 0} {
+  puts stderr "pnr_timing.tcl: [llength $falling] registers on the falling clock edge"
+  exit 1
+}
+
+# reference flop of the port budgets, by the rule of the constraints
+set reference none
+foreach pin $register_clocks {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference $pin
+    break
+  }
+}
+puts $channel "reference_pin [expr {$reference eq "none" ? "none" : [get_full_name $reference]}]"
+
+# clock latency at the reference flop and over all registers
+foreach corner $::env(CORNERS) {
+  if {$reference eq "none"} {
+    puts $channel "$corner reference_latency_min none"
+    puts $channel "$corner reference_latency_max none"
+  } else {
+    lassign [clock_arrival $reference $corner] early late
+    puts $channel [format "%s reference_latency_min %.1f" $corner $early]
+    puts $channel [format "%s reference_latency_max %.1f" $corner $late]
+  }
+  set earliest none
+  set latest none
+  foreach pin $register_clocks {
+    lassign [clock_arrival $pin $corner] early late
+    if {$earliest eq "none" || $early < $earliest} {
+      set earliest $early
+    }
+    if {$latest eq "none" || $late > $latest} {
+      set latest $late
+    }
+  }
+  foreach {field value} [list clock_latency_min $earliest clock_latency_max $latest] {
+    if {$value eq "none"} {
+      puts $channel "$corner $field none"
+    } else {
+      puts $channel [format "%s %s %.1f" $corner $field $value]
+    }
+  }
+}
 
 sta::redirect_file_begin $report_file
 
