@@ -4,8 +4,11 @@
 A block passes when every net is routed, the router leaves no DRC violation,
 setup, hold, recovery and removal slack are not negative at the WC and BC
 corners, every asynchronous pin is checked, and the port budgets of its final
-constraints compose with those of a neighbouring block. A missing report, a
-missing field or a line that cannot be parsed fails the block.
+constraints compose with those of a neighbouring block and are taken from the
+reference flop that the timing summary names. The clock latency of that flop
+and the range over all registers are printed for the assembly of the blocks.
+A missing report, a missing field or a line that cannot be parsed fails the
+block.
 """
 
 import argparse
@@ -22,9 +25,11 @@ SUMMARY_PATTERNS = [
     (re.compile(r"^input_ports (\d+)$"), "input_ports", int),
     (re.compile(r"^output_ports (\d+)$"), "output_ports", int),
     (re.compile(r"^async_pins (\d+)$"), "async_pins", int),
-    (re.compile(r"^(WC|BC) ((?:setup|hold|recovery|removal)_(?:wns|tns)|(?:recovery|removal)_endpoints) "
-                r"(-?\d+(?:\.\d+)?)$"), None, float),
-    (re.compile(r"^(WC|BC) ((?:recovery|removal)_wns) none$"), None, None),
+    (re.compile(r"^reference_pin (\S+)$"), "reference_pin", str),
+    (re.compile(r"^(WC|BC) ((?:setup|hold|recovery|removal)_(?:wns|tns)|(?:recovery|removal)_endpoints"
+                r"|(?:reference|clock)_latency_(?:min|max)) (-?\d+(?:\.\d+)?)$"), None, float),
+    (re.compile(r"^(WC|BC) ((?:recovery|removal)_wns|(?:reference|clock)_latency_(?:min|max)) none$"),
+     None, None),
     (re.compile(r"^(input|output)_(max|min)_path (-?\d+(?:\.\d+)?) (\S+)$"), None, float),
     (re.compile(r"^(input|output)_(max|min)_path none$"), None, None),
     (re.compile(r"^routed_nets (\d+)$"), "routed_nets", int),
@@ -33,11 +38,13 @@ SUMMARY_PATTERNS = [
     (re.compile(r"^area (\d+(?:\.\d+)?)$"), "area", float),
 ]
 
-REQUIRED = ["design", "period", "input_ports", "output_ports", "async_pins", "routed_nets",
-            "unrouted_nets", "cells", "area"] + [
+REQUIRED = ["design", "period", "input_ports", "output_ports", "async_pins", "reference_pin",
+            "routed_nets", "unrouted_nets", "cells", "area"] + [
     f"{corner} {check}_{field}" for corner in CORNERS
     for check in ("setup", "hold", "recovery", "removal") for field in ("wns", "tns")] + [
     f"{corner} {check}_endpoints" for corner in CORNERS for check in ("recovery", "removal")] + [
+    f"{corner} {clock}_latency_{limit}" for corner in CORNERS
+    for clock in ("reference", "clock") for limit in ("min", "max")] + [
     f"{kind}_{limit}_path" for kind in ("input", "output") for limit in ("max", "min")]
 
 SDC_DELAYS = [
@@ -98,6 +105,7 @@ def sdc_budgets(path, values, errors):
     delays = {}
     driven = set()
     loaded = set()
+    references = set()
     for line in path.read_text().replace("\\\n", " ").splitlines():
         words = line.split()
         if not words or words[0].startswith("#") or words[0] in ("current_design", "set_propagated_clock"):
@@ -111,6 +119,8 @@ def sdc_budgets(path, values, errors):
         elif words[0] in ("set_input_delay", "set_output_delay") and ports and ("-max" in words) != ("-min" in words):
             limit = "-max" if "-max" in words else "-min"
             delays.setdefault((words[0], limit), {}).update((port, numbers[0]) for port in ports)
+            pins = re.findall(r"-reference_pin \[get_pins (?:\{([^}]*)\}|([^]\s]+))\]", line)
+            references.add(" ".join(braced or bare for braced, bare in pins) or "none")
         elif words[0] == "set_driving_cell" and "-lib_cell" in words and ports:
             driven.update(ports)
         elif words[0] == "set_load" and ports and numbers and numbers[0] > 0:
@@ -137,6 +147,13 @@ def sdc_budgets(path, values, errors):
     unloaded = set(delays.get(("set_output_delay", "-max"), ())) - loaded
     if unloaded:
         errors.append(f"{path.name}: {len(unloaded)} outputs without a load")
+    # The latency in the summary is read at the flop that the signoff run finds
+    # by the rule of the constraints, so it must be the one the budgets use.
+    reference = values.get("reference_pin")
+    if reference is not None and references != {reference}:
+        found = ", ".join(sorted(references)) or "none"
+        errors.append(f"{path.name}: port delays taken from {found}, not from the reference "
+                      f"flop {reference} of the summary")
     if len(clock) != 3 or len(delays) != 4:
         errors.append(f"{path.name}: no clock period, uncertainty or port delays")
         return
@@ -184,6 +201,8 @@ def block_result(build, block):
         errors.append(f"{values['unrouted_nets']} unrouted nets")
     if values.get("routed_nets") == 0:
         errors.append("no routed net")
+    if values.get("reference_pin") == "none":
+        errors.append("no reference flop for the port budgets")
     if drc:
         errors.append(f"{drc} DRC violations")
     for corner in CORNERS:
@@ -222,7 +241,8 @@ def main():
     name = args.name or args.build.resolve().name.removeprefix("pnr-")
 
     header = ("block", "cells", "area um2", "routed/unrouted", "DRC", "WC WNS/TNS", "WC hold",
-              "BC WNS/TNS", "BC hold", "async", "WC rec/rem", "BC rec/rem", "result")
+              "BC WNS/TNS", "BC hold", "async", "WC rec/rem", "BC rec/rem", "reference pin",
+              "WC ref min/max", "WC clk min/max", "BC ref min/max", "BC clk min/max", "result")
     rows = []
     notes = []
     failed = 0
@@ -243,6 +263,10 @@ def main():
             number(values.get("async_pins"), "d"),
             f"{number(values.get('WC recovery_wns'), '.1f')}/{number(values.get('WC removal_wns'), '.1f')}",
             f"{number(values.get('BC recovery_wns'), '.1f')}/{number(values.get('BC removal_wns'), '.1f')}",
+            values.get("reference_pin", "-"),
+            *(f"{number(values.get(f'{corner} {clock}_latency_min'), '.1f')}/"
+              f"{number(values.get(f'{corner} {clock}_latency_max'), '.1f')}"
+              for corner in CORNERS for clock in ("reference", "clock")),
             result,
         ))
         notes.extend(f"{block}: {error}" for error in errors)
@@ -253,7 +277,8 @@ def main():
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     for note in notes:
         print(note)
-    print(f"{len(rows) - failed} of {len(rows)} blocks of the {name} build pass (slack in ps)")
+    print(f"{len(rows) - failed} of {len(rows)} blocks of the {name} build pass (slack and clock "
+          f"latency in ps)")
     return 1 if failed else 0
 
 
