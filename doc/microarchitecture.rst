@@ -246,6 +246,15 @@ Synthesis keeps the two release flops apart.
 Layout sizes
 ------------
 
+Each layout block is timed alone, and its port delays are taken from the
+clock arrival at one of its own flops, the reference flop. The assembled chip
+must deliver the clock to the reference flop of each block within 40 ps of
+that of any other block at setup and within 10 ps at hold, and the wire
+between two blocks is part of those margins. The reset from
+``pg_reset_sync`` must reach the ``rst_n`` of each unit within the input
+budget of half the period. ``make pnr-report`` gives the reference flop of
+each block and its clock latency at both corners for this purpose.
+
 Units too large to route whole on a machine of 24 GB have size parameters used only by their
 layout blocks. Every default is the shipped size, and only the defaults are
 built into the product.
