@@ -608,7 +608,10 @@ final constraints give input and output maximum delays that together cover
 the period less the setup uncertainty and minimum delays that together stay
 within the hold uncertainty, a driving cell on every data input and a load on
 every output, and no false path from ``rst_n`` other than into the
-synchronizer flops. Each build is laid out in a folder of its own
+synchronizer flops. It also fails when the timing summary names no reference
+flop, or one other than the flop from which the final constraints take the
+port delays, and it gives the early and late clock latency at that flop and
+over all registers at both corners. Each build is laid out in a folder of its own
 (``build/pnr-coherent``, ``build/pnr-noncoherent``), and the report names the
 build in its heading and closing line.
 
