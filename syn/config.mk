@@ -62,6 +62,7 @@ export HOLD_SLACK_MARGIN = $(if $(global_route_repair),30,15)
 # utilization so that their perimeter holds every pin.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 utilization_pg_scheduler = 16
+utilization_pg_admission = 5
 
 # pg_scheduler has its clock pin placed by hand, away from the packed edge pins
 export IO_CONSTRAINTS = $(if $(filter pg_scheduler,$(DESIGN_NICKNAME)),$(PG_ROOT)/syn/pins_pg_scheduler.tcl)
