@@ -109,6 +109,7 @@ module pg_ingress
   logic [WORD_W-1:0] queue_head_data;
   logic queue_pop;
   logic queue_fifo_write_valid;
+  logic [1:0] fifo_queue_bank_busy;
   logic fifo_queue_write_ready;
   logic queue_write_done;
 
@@ -132,6 +133,7 @@ module pg_ingress
   );
 
   assign queue_fifo_write_valid = queue_head_valid && queue_head_live;
+  assign fifo_queue_write_ready = !fifo_queue_bank_busy[queue_head_word[0]];
   assign queue_write_done = queue_fifo_write_valid && fifo_queue_write_ready;
   assign queue_pop = queue_write_done || (queue_head_valid && !queue_head_live);
 
@@ -166,7 +168,7 @@ module pg_ingress
       .queue_fifo_write_channel (queue_head_channel),
       .queue_fifo_write_word    (queue_head_word),
       .queue_fifo_write_data    (queue_head_data),
-      .fifo_queue_write_ready   (fifo_queue_write_ready),
+      .fifo_queue_bank_busy     (fifo_queue_bank_busy),
       .fifo_front_data_valid    (fifo_front_data_valid),
       .fifo_front_data          (fifo_front_data)
   );

@@ -18,7 +18,7 @@ module pg_sample_fifo
     input  channel_t                         queue_fifo_write_channel,
     input  logic     [      WORD_ADDR_W-1:0] queue_fifo_write_word,
     input  logic     [           WORD_W-1:0] queue_fifo_write_data,
-    output logic                             fifo_queue_write_ready,
+    output logic     [                  1:0] fifo_queue_bank_busy,
     // read data
     output logic                             fifo_front_data_valid,
     output sample_t  [FIFO_READ_SAMPLES-1:0] fifo_front_data
@@ -168,7 +168,8 @@ module pg_sample_fifo
     );
   end
 
-  assign fifo_queue_write_ready = !bank_read[write_bank];
+  // the queue selects the bank of its head word itself, so that no input reaches this output
+  assign fifo_queue_bank_busy = bank_read;
 
   // stage 3: hold the first two words, zero words outside the macro level
   logic read_valid_s3;
