@@ -45,9 +45,10 @@ signal group                   contract
                                partition; ``fifo_front_data`` returns the
                                next 16 samples at a fixed latency, and the
                                head advances by ``count``
-``front_loop_read_*``          reads ring entry ``(n + 1) mod 4`` of the
-                               channel for job ``n``; ``loop_front_apply``
-                               is valid the next cycle
+``sched_loop_read_*``          the grant of job ``n`` with the low two bits
+                               of ``n``; the loops read ring entry
+                               ``(n + 1) mod 4`` of the channel, and
+                               ``loop_front_apply`` is valid the next cycle
 ``front_mf_*``                 one strobe per job with the four filter-line
                                samples ``4n .. 4n+3``
 ``mf_bmu_*``                   one strobe per job with the fresh outputs of

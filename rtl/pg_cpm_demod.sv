@@ -63,9 +63,6 @@ module pg_cpm_demod
   sample_t [FIFO_READ_SAMPLES-1:0] fifo_front_data;
 
   // front end
-  logic front_loop_read_valid;
-  channel_t front_loop_read_channel;
-  logic [1:0] front_loop_read_slot;
   loop_apply_t loop_front_apply;
   logic front_mf_valid;
   job_t front_mf_job;
@@ -204,9 +201,6 @@ module pg_cpm_demod
       .front_fifo_read_request(front_fifo_read_request),
       .fifo_front_data_valid  (fifo_front_data_valid),
       .fifo_front_data        (fifo_front_data),
-      .front_loop_read_valid  (front_loop_read_valid),
-      .front_loop_read_channel(front_loop_read_channel),
-      .front_loop_read_slot   (front_loop_read_slot),
       .loop_front_apply       (loop_front_apply),
       .front_mf_valid         (front_mf_valid),
       .front_mf_job           (front_mf_job),
@@ -300,9 +294,9 @@ module pg_cpm_demod
       .det_loop_job              (det_loop_job),
       .det_loop_errors_valid     (det_loop_errors_valid),
       .det_loop_errors           (det_loop_errors),
-      .front_loop_read_valid     (front_loop_read_valid),
-      .front_loop_read_channel   (front_loop_read_channel),
-      .front_loop_read_slot      (front_loop_read_slot),
+      .sched_loop_read_valid     (sched_front_job_valid),
+      .sched_loop_read_channel   (sched_front_job.channel),
+      .sched_loop_read_index     (sched_front_job.index[1:0]),
       .loop_front_apply          (loop_front_apply),
       .loop_sched_done_valid     (loop_sched_done_valid),
       .loop_sched_done_channel   (loop_sched_done_channel),

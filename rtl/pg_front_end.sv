@@ -10,9 +10,6 @@ module pg_front_end
     output fifo_read_req_t                         front_fifo_read_request,
     input  logic                                   fifo_front_data_valid,
     input  sample_t        [FIFO_READ_SAMPLES-1:0] fifo_front_data,
-    output logic                                   front_loop_read_valid,
-    output channel_t                               front_loop_read_channel,
-    output logic           [                  1:0] front_loop_read_slot,
     input  loop_apply_t                            loop_front_apply,
     output logic                                   front_mf_valid,
     output job_t                                   front_mf_job,
@@ -130,11 +127,6 @@ module pg_front_end
   logic nco_farrow_valid;
   logic [GROUP_W-1:0] nco_farrow_group;
   sample_t [LANES-1:0] nco_farrow_samples;
-
-  // loop ring read for job n - 3, issued with the grant
-  assign front_loop_read_valid   = sched_front_job_valid;
-  assign front_loop_read_channel = sched_front_job.channel;
-  assign front_loop_read_slot    = sched_front_job.index[1:0] + 2'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

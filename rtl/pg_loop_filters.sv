@@ -13,9 +13,9 @@ module pg_loop_filters
     input  job_t                              det_loop_job,
     input  logic                              det_loop_errors_valid,
     input  errors_t                           det_loop_errors,
-    input  logic                              front_loop_read_valid,
-    input  channel_t                          front_loop_read_channel,
-    input  logic          [         1:0]      front_loop_read_slot,
+    input  logic                              sched_loop_read_valid,
+    input  channel_t                          sched_loop_read_channel,
+    input  logic          [         1:0]      sched_loop_read_index,
     output loop_apply_t                       loop_front_apply,
     output logic                              loop_sched_done_valid,
     output channel_t                          loop_sched_done_channel,
@@ -429,18 +429,20 @@ module pg_loop_filters
     end
   end
 
-  // front-end read
+  // front-end read of entry (n + 1) mod 4, issued with the grant of job n
   channel_index_t read_channel_index;
+  logic [RING_W-1:0] read_slot;
   chan_cfg_t read_cfg;
 
-  assign read_channel_index = front_loop_read_channel[CHANNEL_INDEX_W-1:0];
+  assign read_channel_index = sched_loop_read_channel[CHANNEL_INDEX_W-1:0];
+  assign read_slot = sched_loop_read_index + RING_W'(1);
   assign read_cfg = regs_active_cfg[read_channel_index];
 
   always_ff @(posedge clk) begin
-    if (front_loop_read_valid) begin
-      if (apply_ring_written[read_channel_index][front_loop_read_slot]
+    if (sched_loop_read_valid) begin
+      if (apply_ring_written[read_channel_index][read_slot]
           && !context_start[read_channel_index]) begin
-        loop_front_apply <= apply_ring[read_channel_index][front_loop_read_slot];
+        loop_front_apply <= apply_ring[read_channel_index][read_slot];
       end else begin
         loop_front_apply.timing_delta <= '0;
         loop_front_apply.freq         <= read_cfg.freq_init;

@@ -29,9 +29,9 @@ module pg_loop_filters_checker
     input logic                                     valid_s5,
     input logic                                     integrator_clear_s5,
     input logic signed   [               31:0]      integrator_s6,
-    input logic                                     front_loop_read_valid,
-    input channel_t                                 front_loop_read_channel,
-    input logic          [                1:0]      front_loop_read_slot,
+    input logic                                     sched_loop_read_valid,
+    input channel_t                                 sched_loop_read_channel,
+    input logic          [                1:0]      read_slot,
     input logic                                     valid_s7,
     input job_t                                     job_s7
 );
@@ -164,7 +164,7 @@ module pg_loop_filters_checker
       ring_fresh <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (front_loop_read_valid && (front_loop_read_channel == channel_t'(c))) begin
+        if (sched_loop_read_valid && (sched_loop_read_channel == channel_t'(c))) begin
           read_age[c] <= '0;
         end else if (read_age[c] != '1) begin
           read_age[c] <= read_age[c] + 1'b1;
@@ -177,7 +177,7 @@ module pg_loop_filters_checker
         end
 
         for (int e = 0; e < RING_ENTRIES; e++) begin
-          if (job_read[c] && (RING_W'(front_loop_read_slot - 1'b1) == RING_W'(e))) begin
+          if (job_read[c] && (RING_W'(read_slot - 1'b1) == RING_W'(e))) begin
             ring_owed[c][e] <= 1'b1;
           end else if (valid_s7 && (job_s7.channel == channel_t'(c))
                        && (job_s7.index[RING_W-1:0] == RING_W'(e))) begin
@@ -197,7 +197,7 @@ module pg_loop_filters_checker
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_ring
     logic job_past_delay;
 
-    assign job_read[c] = front_loop_read_valid && (front_loop_read_channel == channel_t'(c))
+    assign job_read[c] = sched_loop_read_valid && (sched_loop_read_channel == channel_t'(c))
         && (read_age[c] >= 6'(SPACING_CYCLES - 1));
     assign job_past_delay = !context_start[c] && (jobs_read[c] >= 3'(LOOP_DELAY_JOBS));
 
@@ -205,9 +205,9 @@ module pg_loop_filters_checker
     // sampled at the same edge as the ring writes
     always_ff @(posedge clk) begin
       if (rst_n && job_read[c]) begin
-        ring_read_after_write_back : assert (!ring_owed[c][front_loop_read_slot]);
+        ring_read_after_write_back : assert (!ring_owed[c][read_slot]);
         if (job_past_delay) begin
-          ring_read_written : assert (ring_fresh[c][front_loop_read_slot]);
+          ring_read_written : assert (ring_fresh[c][read_slot]);
         end
       end
     end
@@ -306,9 +306,9 @@ bind pg_loop_filters pg_loop_filters_checker u_loop_filters_checker (
     .valid_s5                  (valid_s5),
     .integrator_clear_s5       (control_s5.integrator_clear),
     .integrator_s6             (integrator_s6),
-    .front_loop_read_valid     (front_loop_read_valid),
-    .front_loop_read_channel   (front_loop_read_channel),
-    .front_loop_read_slot      (front_loop_read_slot),
+    .sched_loop_read_valid     (sched_loop_read_valid),
+    .sched_loop_read_channel   (sched_loop_read_channel),
+    .read_slot                 (read_slot),
     .valid_s7                  (valid_s7),
     .job_s7                    (job_s7)
 );

@@ -468,15 +468,12 @@ void Bench::cycle() {
   top_->eval();
   check_assertions();
 
-  // loop ring
-  if (top_->loop_valid != top_->job_valid) report("loop read strobe differs from the grant");
+  // loop ring, read by the loops at the grant
   if (top_->job_valid) {
     const int c = top_->job_channel;
     ChannelState &s = state_[c];
     const uint32_t n = top_->job_index;
-    if (top_->loop_channel != c) report("loop read channel %d, expected %d", top_->loop_channel, c);
-    if (top_->loop_slot != ((n + 1) & 3)) report("loop read slot %d for job %u", top_->loop_slot, n);
-    apply_value_ = s.ring[top_->loop_slot & 3];
+    apply_value_ = s.ring[(n + 1) & 3];
     apply_next_ = true;
     const int64_t older = int64_t(n) - 2;
     if (older >= 0) {

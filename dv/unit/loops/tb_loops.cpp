@@ -827,7 +827,7 @@ class Bench {
     top_->regs_commit_applied = 0;
     top_->mf_bmu_valid = 0;
     top_->vit_det_valid = 0;
-    top_->front_loop_read_valid = 0;
+    top_->sched_loop_read_valid = 0;
   }
 
   void tick() {
@@ -1023,9 +1023,9 @@ class Bench {
     h.last_issue_slot = slot;
 
     // front-end read of ring entry (n + 1) mod 4
-    top_->front_loop_read_valid = 1;
-    top_->front_loop_read_channel = c;
-    top_->front_loop_read_slot = (n + 1) & 3;
+    top_->sched_loop_read_valid = 1;
+    top_->sched_loop_read_channel = c;
+    top_->sched_loop_read_index = n & 3;
     read_check_.valid = true;
     read_check_.channel = c;
     read_check_.tracked = n >= 3;
@@ -1192,9 +1192,9 @@ class Bench {
       if (!h.active) continue;
       for (unsigned e = 0; e < 4; e++) {
         clear_inputs();
-        top_->front_loop_read_valid = 1;
-        top_->front_loop_read_channel = c;
-        top_->front_loop_read_slot = e;
+        top_->sched_loop_read_valid = 1;
+        top_->sched_loop_read_channel = c;
+        top_->sched_loop_read_index = (e + 3) & 3;
         Apply expect = h.model.initial();
         uint32_t job = 0;
         for (uint32_t m = 0; m < h.model.outputs.size(); m++) {
