@@ -40,6 +40,20 @@ synth:
 synth-unit:
 	$(call synth_and_time,$(abspath build/syn$(syn_suffix)-$(UNIT)),$(UNIT))
 
+# a layout block at the top and parameters of its layout
+BLOCK ?= pg_scheduler
+block_syn_dir = $(abspath build/syn-$(BUILD)-block-$(BLOCK))
+block_orfs = $(call orfs,$(block_syn_dir),$(call pnr_top,$(BLOCK)),$(call pnr_params,$(BLOCK)),$(1) DESIGN_NICKNAME=$(BLOCK))
+
+.PHONY: synth-block
+synth-block:
+	@mkdir -p $(block_syn_dir)
+	rm -f $(block_syn_dir)/timing_summary.txt $(block_syn_dir)/timing_paths.rpt
+	$(call block_orfs,synth)
+	$(call block_orfs,run RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=synth_timing \
+		TIMING_SUMMARY=$(block_syn_dir)/timing_summary.txt)
+	@awk -f syn/timing_summary.awk $(block_syn_dir)/timing_summary.txt
+
 # Layout blocks. Units up to about 40,000 cells go through whole. The larger
 # units go through their repeated sub-blocks, and a sub-block with a size
 # parameter also at a reduced size. A block is a module name, or a name given
