@@ -12,11 +12,11 @@ module pg_det_lock_stats
     input  mf_value_t   [       PROJECTIONS-1:0]              det_stats_ontime_s0,
     input  logic        [       PROJECTIONS-1:0][ANGLE_W-1:0] det_stats_angle_s0,
     input  logic        [COHERENCE_WEIGHT_W-1:0]              det_stats_weight_s0,
-    input  logic        [       PROJECTIONS-1:0]              det_stats_mask_s4,
-    input  logic signed [           MON_Q_W-1:0]              det_stats_ref_i_s5,
-    input  logic signed [           MON_Q_W-1:0]              det_stats_ref_q_s5,
-    input  logic signed [               Y_W-1:0]              det_stats_yi_s5,
-    input  logic signed [               Y_W-1:0]              det_stats_yq_s5,
+    input  logic        [       PROJECTIONS-1:0]              det_stats_mask_s3,
+    input  logic signed [           MON_Q_W-1:0]              det_stats_ref_i_s4,
+    input  logic signed [           MON_Q_W-1:0]              det_stats_ref_q_s4,
+    input  logic signed [               Y_W-1:0]              det_stats_yi_s4,
+    input  logic signed [               Y_W-1:0]              det_stats_yq_s4,
     input  logic signed [             SUM_W-1:0]              det_stats_quadrature_s6,
     output logic signed [             ERR_W-1:0]              stats_det_c_ref_s11,
     output logic signed [             ERR_W-1:0]              stats_det_vq_s11,
@@ -59,6 +59,23 @@ module pg_det_lock_stats
     end
   end
 
+  // reference and monitor projections
+  // These copy flops of the parent so that the products start from a flop
+  // inside the block and its input ports see no logic.
+  logic signed [MON_Q_W-1:0] ref_i_s5;
+  logic signed [MON_Q_W-1:0] ref_q_s5;
+  logic signed [Y_W-1:0] yi_s5;
+  logic signed [Y_W-1:0] yq_s5;
+
+  always_ff @(posedge clk) begin
+    if (det_stats_stage_valid[4]) begin
+      ref_i_s5 <= det_stats_ref_i_s4;
+      ref_q_s5 <= det_stats_ref_q_s4;
+      yi_s5    <= det_stats_yi_s4;
+      yq_s5    <= det_stats_yq_s4;
+    end
+  end
+
   // reference correlation partial products, each projection split into an
   // unsigned low part and a signed high part
   logic signed [SPLIT_W:0] yi_low_s5;
@@ -66,10 +83,10 @@ module pg_det_lock_stats
   logic signed [SPLIT_W:0] yq_low_s5;
   logic signed [Y_W-SPLIT_W-1:0] yq_high_s5;
 
-  assign yi_low_s5  = $signed({1'b0, det_stats_yi_s5[SPLIT_W-1:0]});
-  assign yi_high_s5 = det_stats_yi_s5[Y_W-1:SPLIT_W];
-  assign yq_low_s5  = $signed({1'b0, det_stats_yq_s5[SPLIT_W-1:0]});
-  assign yq_high_s5 = det_stats_yq_s5[Y_W-1:SPLIT_W];
+  assign yi_low_s5  = $signed({1'b0, yi_s5[SPLIT_W-1:0]});
+  assign yi_high_s5 = yi_s5[Y_W-1:SPLIT_W];
+  assign yq_low_s5  = $signed({1'b0, yq_s5[SPLIT_W-1:0]});
+  assign yq_high_s5 = yq_s5[Y_W-1:SPLIT_W];
 
   logic signed [PARTIAL_W-1:0] ii_low_s6;
   logic signed [PARTIAL_W-1:0] ii_high_s6;
@@ -82,14 +99,14 @@ module pg_det_lock_stats
 
   always_ff @(posedge clk) begin
     if (det_stats_stage_valid[5]) begin
-      ii_low_s6  <= det_stats_ref_i_s5 * yi_low_s5;
-      ii_high_s6 <= det_stats_ref_i_s5 * yi_high_s5;
-      qq_low_s6  <= det_stats_ref_q_s5 * yq_low_s5;
-      qq_high_s6 <= det_stats_ref_q_s5 * yq_high_s5;
-      iq_low_s6  <= det_stats_ref_i_s5 * yq_low_s5;
-      iq_high_s6 <= det_stats_ref_i_s5 * yq_high_s5;
-      qi_low_s6  <= det_stats_ref_q_s5 * yi_low_s5;
-      qi_high_s6 <= det_stats_ref_q_s5 * yi_high_s5;
+      ii_low_s6  <= ref_i_s5 * yi_low_s5;
+      ii_high_s6 <= ref_i_s5 * yi_high_s5;
+      qq_low_s6  <= ref_q_s5 * yq_low_s5;
+      qq_high_s6 <= ref_q_s5 * yq_high_s5;
+      iq_low_s6  <= ref_i_s5 * yq_low_s5;
+      iq_high_s6 <= ref_i_s5 * yq_high_s5;
+      qi_low_s6  <= ref_q_s5 * yi_low_s5;
+      qi_high_s6 <= ref_q_s5 * yi_high_s5;
     end
   end
 
@@ -187,7 +204,14 @@ module pg_det_lock_stats
     end
 
     // masked in-phase sum
+    logic [PROJECTIONS-1:0] mask_s4;
     logic signed [SUM_W-1:0] in_phase_s6;
+
+    always_ff @(posedge clk) begin
+      if (det_stats_stage_valid[3]) begin
+        mask_s4 <= det_stats_mask_s3;
+      end
+    end
 
     pg_det_masked_sum #(
         .TERMS (PROJECTIONS),
@@ -197,7 +221,7 @@ module pg_det_lock_stats
         .clk             (clk),
         .load_pairs_s4   (det_stats_stage_valid[4]),
         .load_total_s5   (det_stats_stage_valid[5]),
-        .det_sum_mask_s4 (det_stats_mask_s4),
+        .det_sum_mask_s4 (mask_s4),
         .det_sum_terms_s4(in_phase_proj_s4),
         .sum_det_total_s6(in_phase_s6)
     );
