@@ -23,15 +23,31 @@ if {[llength $reset_sources] > 0} {
   set reset_nets [get_nets [[[$block findBTerm rst_n] getNet] getName]]
   set reset_origin "the rst_n port"
 }
-if {[llength $reset_nets] == 0} {
-  puts stderr "report_timing.tcl: no reset synchronizer and no rst_n port found"
+
+# a block with no flop of asynchronous set or reset needs no reset source
+set async_pins 0
+foreach inst [$block getInsts] {
+  foreach mterm [[$inst getMaster] getMTerms] {
+    if {[$mterm getIoType] eq "INPUT" && [regexp {^(RESET|SET)(B|N)?$} [$mterm getName]]} {
+      incr async_pins
+    }
+  }
+}
+
+if {[llength $reset_nets] > 0} {
+  set reset_loads [get_pins -of_objects $reset_nets -filter "direction == input"]
+  set_disable_timing $reset_loads
+  set reset_note "data pins only, with no recovery or removal check and no arc from\
+    the [llength $reset_loads] load pins of the reset net from $reset_origin, because\
+    before placement that net is unbuffered"
+} elseif {$async_pins == 0} {
+  set reset_note "data pins only, no asynchronous set or reset pin in the netlist and\
+    no reset net"
+} else {
+  puts stderr "report_timing.tcl: $async_pins asynchronous set or reset pins but no reset\
+    synchronizer and no rst_n port found"
   exit 1
 }
-set reset_loads [get_pins -of_objects $reset_nets -filter "direction == input"]
-set_disable_timing $reset_loads
-set reset_note "data pins only, with no recovery or removal check and no arc from\
-  the [llength $reset_loads] load pins of the reset net from $reset_origin, because\
-  before placement that net is unbuffered"
 puts "report_timing.tcl: $reset_note"
 
 set summary_file $::env(TIMING_SUMMARY)
@@ -118,6 +134,7 @@ puts $channel [format "macro_area %.2f" $macro_area]
 puts $channel [format "wns %.1f" $wns]
 puts $channel [format "tns %.1f" $tns]
 puts $channel "violating_endpoints $violators"
+puts $channel "async_pins $async_pins"
 puts $channel [format "worst_slack %.1f" $worst_slack]
 puts $channel "worst_start $worst_start"
 puts $channel "worst_end $worst_end"

@@ -12,7 +12,7 @@ $1 ~ /^(input|output)_max_path$/ {
 
 END {
   numeric = "^-?[0-9]+(\\.[0-9]+)?$"
-  split("period cells macros area macro_area wns tns violating_endpoints worst_slack", numbers, " ")
+  split("period cells macros area macro_area wns tns violating_endpoints worst_slack async_pins", numbers, " ")
   for (i in numbers) {
     key = numbers[i]
     if (!(key in value) || value[key] !~ numeric) {
@@ -47,4 +47,8 @@ END {
       printf "worst %s port path %s, slack %.1f ps\n", substr(key, 1, index(key, "_") - 1), port_pin[key], value[key]
   }
   printf "timed: %s\n", value["timed"]
+  if (value["async_pins"] == 0)
+    printf "no asynchronous set or reset pin in the netlist\n"
+  else
+    printf "%d asynchronous set or reset pins\n", value["async_pins"]
 }
