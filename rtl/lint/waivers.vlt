@@ -42,7 +42,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*_product_
 // the noncoherent build forms no phase coherence, so the on-time outputs, angles and PED sum go unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'det_stats_ontime_s0'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'det_stats_angle_s0'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'det_stats_mask_s4'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'det_stats_mask_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pg_det_lock_stats.sv" -match "*'det_stats_quadrature_s6'*"
 
 // the monitor takes every error of a job but never the quadrature error of the frequency loop
