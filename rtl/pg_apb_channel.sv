@@ -1,14 +1,15 @@
 module pg_apb_channel
   import pg_pkg::*;
-(
+#(
+    localparam int unsigned COUNTERS = 5
+) (
     input logic clk,
     input logic rst_n,
 
     // register access
-    input  logic                  apb_write_valid,
-    input  logic [           5:0] apb_word,
-    input  logic [APB_DATA_W-1:0] apb_write_data,
-    output logic [APB_DATA_W-1:0] apb_read_data,
+    input logic                  apb_write_valid,
+    input logic [           5:0] apb_word,
+    input logic [APB_DATA_W-1:0] apb_write_data,
 
     // admission
     output logic           admission_request,
@@ -36,23 +37,27 @@ module pg_apb_channel
     input  logic egress_regs_flush_done,
 
     // status inputs
-    input logic       [             1:0] sched_regs_in_flight,
-    input job_index_t                    sched_regs_job_index,
-    input logic       [FIFO_COUNT_W-1:0] fifo_regs_level,
-    input logic                          ingress_regs_drop,
-    input logic                          front_regs_slip,
-    input logic                          monitor_regs_lock,
-    input logic                          monitor_regs_loss,
-    input logic                          monitor_regs_false_lock,
-    input logic       [             1:0] monitor_regs_lock_state,
-    input logic                          monitor_regs_probe_running,
-    input logic                          monitor_regs_probe_done,
-    input logic       [ PROBE_SUM_W-1:0] monitor_regs_probe_sum,
+    input logic       [            1:0] sched_regs_in_flight,
+    input job_index_t                   sched_regs_job_index,
+    input logic                         ingress_regs_drop,
+    input logic                         front_regs_slip,
+    input logic                         monitor_regs_lock,
+    input logic                         monitor_regs_loss,
+    input logic                         monitor_regs_false_lock,
+    input logic                         monitor_regs_probe_done,
+    input logic       [PROBE_SUM_W-1:0] monitor_regs_probe_sum,
 
-    output logic [7:0] channel_event
+    // read back, from flops only
+    output logic           [         7:0]                 channel_event,
+    output refuse_reason_e                                refuse_reason,
+    output logic                                          reset_pending,
+    output logic                                          reset_done,
+    output job_index_t                                    commit_job,
+    output logic           [COUNTERS-1:0][APB_DATA_W-1:0] counter,
+    output logic           [         1:0][APB_DATA_W-1:0] probe_sum_words
 );
 
-  // register words, byte offset / 4
+  // written words, byte offset / 4
   localparam logic [5:0] WORD_CTRL = 6'h00;
   localparam logic [5:0] WORD_SYMRATE = 6'h01;
   localparam logic [5:0] WORD_SPS = 6'h02;
@@ -76,24 +81,9 @@ module pg_apb_channel
   localparam logic [5:0] WORD_FREQ_SCHEDULE = 6'h14;
   localparam logic [5:0] WORD_REF_FLOOR = 6'h15;
   localparam logic [5:0] WORD_CMD = 6'h20;
-  localparam logic [5:0] WORD_STATUS = 6'h21;
   localparam logic [5:0] WORD_EVENT = 6'h22;
-  localparam logic [5:0] WORD_COMMIT_JOB = 6'h23;
-  localparam logic [5:0] WORD_DROP_COUNT = 6'h24;
-  localparam logic [5:0] WORD_SLIP_COUNT = 6'h25;
-  localparam logic [5:0] WORD_LOCK_COUNT = 6'h26;
-  localparam logic [5:0] WORD_LOSS_COUNT = 6'h27;
-  localparam logic [5:0] WORD_FALSE_COUNT = 6'h28;
-  localparam logic [5:0] WORD_JOB_COUNT = 6'h29;
-  localparam logic [5:0] WORD_PROBE_SUM_LO = 6'h2A;
-  localparam logic [5:0] WORD_PROBE_SUM_HI = 6'h2B;
-  localparam logic [5:0] WORD_FIFO_LEVEL = 6'h2C;
-  localparam logic [5:0] WORD_ACTIVE_CTRL = 6'h30;
-  localparam logic [5:0] WORD_ACTIVE_SYMRATE = 6'h31;
-  localparam logic [5:0] WORD_ACTIVE_SPS = 6'h32;
 
   localparam int unsigned SETTLE_CYCLES = SLOT_CYCLES;
-  localparam int unsigned COUNTERS = 5;
 
   typedef enum logic [2:0] {
     CHANNEL_IDLE   = 3'd0,
@@ -114,46 +104,6 @@ module pg_apb_channel
     cfg.false_low       = FALSE_LOW_RESET;
     cfg.ref_floor       = REF_FLOOR_RESET;
     return cfg;
-  endfunction
-
-  function automatic logic [APB_DATA_W-1:0] ctrl_word(input chan_cfg_t cfg);
-    logic [APB_DATA_W-1:0] word;
-    word        = '0;
-    word[0]     = cfg.enable;
-    word[2:1]   = cfg.profile;
-    word[7:4]   = cfg.detect_mask;
-    word[11:8]  = cfg.ted_mask;
-    word[15:12] = cfg.ped_mask;
-    word[17:16] = cfg.fdd_pulse;
-    word[19:18] = cfg.monitor_pulse;
-    word[20]    = cfg.phase_second_order;
-    word[27:24] = cfg.bm_shift;
-    return word;
-  endfunction
-
-  function automatic logic [APB_DATA_W-1:0] window_word(input chan_cfg_t cfg);
-    logic [APB_DATA_W-1:0] word;
-    word        = '0;
-    word[15:0]  = cfg.lock_window;
-    word[17:16] = cfg.reseed_windows;
-    word[19:18] = cfg.floor_windows;
-    word[23:20] = cfg.refine_windows;
-    word[25:24] = cfg.loss_windows;
-    return word;
-  endfunction
-
-  function automatic logic [APB_DATA_W-1:0] schedule_word(input chan_cfg_t cfg);
-    logic [APB_DATA_W-1:0] word;
-    word        = '0;
-    word[2:0]   = cfg.freq_steps;
-    word[5:4]   = cfg.freq_step_shift;
-    word[9:8]   = cfg.freq_length_shift;
-    word[31:16] = cfg.freq_step_length;
-    return word;
-  endfunction
-
-  function automatic logic [APB_DATA_W-1:0] gain_word(input gain_t gain);
-    return APB_DATA_W'({gain.shift, gain.mantissa});
   endfunction
 
   function automatic gain_t gain_of_word(input logic [APB_DATA_W-1:0] word);
@@ -247,8 +197,6 @@ module pg_apb_channel
   // commit and soft reset sequencing
   channel_state_e state;
   logic [$clog2(SETTLE_CYCLES+1)-1:0] settle_count;
-  logic reset_pending;
-  logic reset_done;
   logic drain_idle;
   logic reset_complete;
   logic flush_request;
@@ -380,9 +328,6 @@ module pg_apb_channel
   assign admission_request = (state == CHANNEL_ADMIT);
 
   // commit record
-  refuse_reason_e refuse_reason;
-  job_index_t commit_job;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refuse_reason <= REFUSE_NONE;
@@ -433,7 +378,6 @@ module pg_apb_channel
 
   // saturating counters: drop, slip, lock, loss, false lock
   logic [COUNTERS-1:0] counter_step;
-  logic [COUNTERS-1:0][APB_DATA_W-1:0] counter;
 
   assign counter_step = {false_lock_kept, loss_kept, lock_kept, slip_kept, ingress_regs_drop};
 
@@ -462,69 +406,10 @@ module pg_apb_channel
     end
   end
 
-  // read back
-  logic [APB_DATA_W-1:0] status_word;
-
-  assign status_word = APB_DATA_W'({
-    refuse_reason,
-    1'b0,
-    monitor_regs_probe_running,
-    monitor_regs_lock_state,
-    reset_done,
-    reset_pending,
-    commit_pending,
-    active_cfg.enable
-  });
-
-  always_comb begin
-    case (apb_word)
-      WORD_CTRL:             apb_read_data = ctrl_word(shadow_cfg);
-      WORD_SYMRATE:          apb_read_data = APB_DATA_W'(shadow_cfg.symrate_ksps);
-      WORD_SPS:              apb_read_data = APB_DATA_W'(shadow_cfg.sps);
-      WORD_FREQ_INIT:        apb_read_data = shadow_cfg.freq_init;
-      WORD_GAIN_TIMING_ACQ:  apb_read_data = gain_word(shadow_cfg.gain_timing.acquire);
-      WORD_GAIN_TIMING_TRK:  apb_read_data = gain_word(shadow_cfg.gain_timing.track);
-      WORD_GAIN_FREQ_ACQ:    apb_read_data = gain_word(shadow_cfg.gain_freq.acquire);
-      WORD_GAIN_FREQ_TRK:    apb_read_data = gain_word(shadow_cfg.gain_freq.track);
-      WORD_GAIN_PHASE_ACQ:   apb_read_data = gain_word(shadow_cfg.gain_phase.acquire);
-      WORD_GAIN_PHASE_TRK:   apb_read_data = gain_word(shadow_cfg.gain_phase.track);
-      WORD_GAIN_PHINT_ACQ:   apb_read_data = gain_word(shadow_cfg.gain_phase_int.acquire);
-      WORD_GAIN_PHINT_TRK:   apb_read_data = gain_word(shadow_cfg.gain_phase_int.track);
-      WORD_LOCK_WINDOW:      apb_read_data = window_word(shadow_cfg);
-      WORD_FREQ_THRESHOLD:   apb_read_data = shadow_cfg.freq_threshold;
-      WORD_TIMING_THRESHOLD: apb_read_data = shadow_cfg.timing_threshold;
-      WORD_PHASE_THRESHOLD:  apb_read_data = shadow_cfg.phase_threshold;
-      WORD_FALSE_HIGH:       apb_read_data = shadow_cfg.false_high;
-      WORD_RESEED_JUMP:      apb_read_data = APB_DATA_W'(shadow_cfg.reseed_jump);
-      WORD_PROBE: begin
-        apb_read_data = {
-          shadow_cfg.probe_length, 13'd0, shadow_cfg.probe_select, shadow_cfg.probe_enable
-        };
-      end
-      WORD_FALSE_LOW:        apb_read_data = shadow_cfg.false_low;
-      WORD_FREQ_SCHEDULE:    apb_read_data = schedule_word(shadow_cfg);
-      WORD_REF_FLOOR:        apb_read_data = shadow_cfg.ref_floor;
-      WORD_STATUS:           apb_read_data = status_word;
-      WORD_EVENT:            apb_read_data = APB_DATA_W'(channel_event);
-      WORD_COMMIT_JOB:       apb_read_data = commit_job;
-      WORD_DROP_COUNT:       apb_read_data = counter[0];
-      WORD_SLIP_COUNT:       apb_read_data = counter[1];
-      WORD_LOCK_COUNT:       apb_read_data = counter[2];
-      WORD_LOSS_COUNT:       apb_read_data = counter[3];
-      WORD_FALSE_COUNT:      apb_read_data = counter[4];
-      WORD_JOB_COUNT:        apb_read_data = sched_regs_job_index;
-      WORD_PROBE_SUM_LO:     apb_read_data = probe_sum[31:0];
-      WORD_PROBE_SUM_HI: begin
-        apb_read_data = {
-          {(64 - PROBE_SUM_W) {probe_sum[PROBE_SUM_W-1]}}, probe_sum[PROBE_SUM_W-1:32]
-        };
-      end
-      WORD_FIFO_LEVEL:       apb_read_data = APB_DATA_W'(fifo_regs_level);
-      WORD_ACTIVE_CTRL:      apb_read_data = ctrl_word(active_cfg);
-      WORD_ACTIVE_SYMRATE:   apb_read_data = APB_DATA_W'(active_cfg.symrate_ksps);
-      WORD_ACTIVE_SPS:       apb_read_data = APB_DATA_W'(active_cfg.sps);
-      default:               apb_read_data = '0;
-    endcase
-  end
+  // probe sum as two read words
+  assign probe_sum_words[0] = probe_sum[31:0];
+  assign probe_sum_words[1] = {
+    {(64 - PROBE_SUM_W) {probe_sum[PROBE_SUM_W-1]}}, probe_sum[PROBE_SUM_W-1:32]
+  };
 
 endmodule

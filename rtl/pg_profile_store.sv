@@ -5,11 +5,10 @@ module pg_profile_store
 ) (
     input logic clk,
 
-    input  logic                  profile_write_valid,
-    input  logic [ PROFILE_W-1:0] profile_index,
-    input  logic [           6:0] profile_word,
-    input  logic [APB_DATA_W-1:0] profile_write_data,
-    output logic [APB_DATA_W-1:0] profile_read_data,
+    input logic                  profile_write_valid,
+    input logic [ PROFILE_W-1:0] profile_index,
+    input logic [           6:0] profile_word,
+    input logic [APB_DATA_W-1:0] profile_write_data,
 
     output profile_t [PROFILE_COUNT-1:0] regs_profiles
 );
@@ -24,9 +23,8 @@ module pg_profile_store
     $error("pg_profile_store: PROFILE_COUNT %0d does not fit the profile index", PROFILE_COUNT);
   end
 
-  // profiles are storage like a memory: not reset, written before use
-  logic [INDEX_COUNT-1:0][127:0][APB_DATA_W-1:0] word_view;
-
+  // profiles are storage like a memory: not reset, written before use,
+  // and an index past the last profile selects nothing
   for (genvar p = 0; p < PROFILE_COUNT; p++) begin : g_profile
     logic profile_selected;
 
@@ -72,45 +70,6 @@ module pg_profile_store
         end
       end
     end
-
-    // read view
-    always_comb begin
-      word_view[p] = '0;
-      word_view[p][0] = APB_DATA_W'({
-        regs_profiles[p].header.coherence_weight,
-        regs_profiles[p].header.tilt_step,
-        1'b0,
-        regs_profiles[p].header.num_states,
-        regs_profiles[p].header.bits_per_symbol
-      });
-      for (int pulse = 0; pulse < PULSES; pulse++) begin
-        for (int pair = 0; pair < TAP_WORDS_PER_PULSE; pair++) begin
-          word_view[p][TAP_WORD_FIRST+TAP_WORDS_PER_PULSE*pulse+pair] = {
-            regs_profiles[p].taps[pulse][2*pair+1], regs_profiles[p].taps[pulse][2*pair]
-          };
-        end
-      end
-      for (int e = 0; e < STATES; e++) begin
-        for (int j = 0; j < BRANCHES; j++) begin
-          word_view[p][TABLE_WORD_FIRST+BRANCHES*e+j] = APB_DATA_W'({
-            regs_profiles[p].table_entries[e][j].angle[3],
-            regs_profiles[p].table_entries[e][j].angle[2],
-            regs_profiles[p].table_entries[e][j].angle[1],
-            regs_profiles[p].table_entries[e][j].angle[0],
-            2'b00,
-            regs_profiles[p].table_entries[e][j].symbol,
-            regs_profiles[p].table_entries[e][j].start_state
-          });
-        end
-      end
-    end
   end
-
-  // an index past the last profile reads zero, and its writes select nothing
-  for (genvar p = PROFILE_COUNT; p < INDEX_COUNT; p++) begin : g_absent
-    assign word_view[p] = '0;
-  end
-
-  assign profile_read_data = word_view[profile_index][profile_word];
 
 endmodule
