@@ -59,6 +59,15 @@ module pg_apb_regs_checker
   ) && $stable(
       apb_pwdata
   ) && apb_psel));
+  // the registered address decode relies on the setup phase holding the
+  // address into the access phase
+  a_master_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apb_psel && !apb_penable) |=> (apb_psel && apb_penable && $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  )));
 
   // access length, six wait states at most for a shadow write held by
   // admission
