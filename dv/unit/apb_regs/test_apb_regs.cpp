@@ -9,6 +9,10 @@
 #include "pg_cpm_regs.h"
 #include "verilated.h"
 
+#ifndef PG_UNIT_COHERENT
+#define PG_UNIT_COHERENT 1
+#endif
+
 namespace {
 
 constexpr int kChannels = 16;
@@ -537,7 +541,7 @@ void test_reset_values(Bench& b) {
   b.power_on();
   for (int c = 0; c < kChannels; ++c) b.level[c] = 0;
   expect_eq(b.read(PG_ID), PG_ID_VALUE, "ID");
-  expect_eq(b.read(PG_BUILD), 0x00001001u, "BUILD");
+  expect_eq(b.read(PG_BUILD), 0x00001000u | PG_UNIT_COHERENT, "BUILD");
   expect_eq(b.read(PG_IRQ_ENABLE), 0, "IRQ_ENABLE");
   expect_eq(b.read(PG_IRQ_CHANNELS), 0, "IRQ_CHANNELS");
   expect_eq(b.read(PG_LOAD_SYMBOL), 0, "LOAD_SYMBOL");
