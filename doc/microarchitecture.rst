@@ -130,7 +130,11 @@ treated the same way.
 
 The register file changes a channel's active configuration only while the
 channel has no job in flight, so a job sees one configuration from issue to
-write-back.
+write-back. Its address decode is registered every cycle, and the write
+selects and read multiplexers start from these flops. The read multiplexers
+are in ``pg_apb_regs`` itself and read the state that ``pg_apb_channel`` and
+``pg_profile_store`` give as outputs, because a path from an input port to an
+output port of a layout block cannot meet the port budgets.
 
 Scheduler
 ---------
