@@ -201,10 +201,6 @@ module pg_loop_filters
   logic signed [ERR_W-1:0] ted_error_s2;
   logic signed [ERR_W-1:0] freq_error_s2;
   logic signed [ERR_W-1:0] ped_error_s2;
-  gain_t gain_timing_s2;
-  gain_t gain_freq_s2;
-  gain_t gain_phase_s2;
-  gain_t gain_phase_int_s2;
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
@@ -213,29 +209,35 @@ module pg_loop_filters
       ted_error_s2 <= ted_error_s1;
       freq_error_s2 <= freq_vq_s1 ? vq_error_s1 : fdd_error_s1;
       ped_error_s2 <= ped_error_s1;
-      gain_timing_s2 <= tracking_s1 ? select_cfg.gain_timing.track : select_cfg.gain_timing.acquire;
-      gain_freq_s2 <= freq_tracking_s1 ? select_cfg.gain_freq.track : freq_acquire_gain_s1;
-      gain_phase_s2 <= tracking_s1 ? select_cfg.gain_phase.track : select_cfg.gain_phase.acquire;
-      gain_phase_int_s2 <= tracking_s1 ? select_cfg.gain_phase_int.track
-                                       : select_cfg.gain_phase_int.acquire;
     end
   end
 
-  // gains, results in stage 5
+  // gains, registered in stage 2 by each gain unit, results in stage 5
+  gain_t gain_timing_s1;
+  gain_t gain_freq_s1;
+  gain_t gain_phase_s1;
+  gain_t gain_phase_int_s1;
   logic signed [GAIN_W-1:0] timing_gain_s5;
   logic signed [GAIN_W-1:0] freq_gain_s5;
   logic signed [GAIN_W-1:0] phase_gain_s5;
   logic signed [GAIN_W-1:0] phase_int_gain_s5;
 
+  assign gain_timing_s1 = tracking_s1 ? select_cfg.gain_timing.track : select_cfg.gain_timing.acquire;
+  assign gain_freq_s1 = freq_tracking_s1 ? select_cfg.gain_freq.track : freq_acquire_gain_s1;
+  assign gain_phase_s1 = tracking_s1 ? select_cfg.gain_phase.track : select_cfg.gain_phase.acquire;
+  assign gain_phase_int_s1 = tracking_s1 ? select_cfg.gain_phase_int.track
+                                         : select_cfg.gain_phase_int.acquire;
+
   pg_loop_gain #(
       .RESULT_W(GAIN_W)
   ) u_timing_gain (
       .clk          (clk),
+      .load_gain    (valid_s1),
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
       .error        (ted_error_s2),
-      .gain         (gain_timing_s2),
+      .gain         (gain_timing_s1),
       .result       (timing_gain_s5)
   );
 
@@ -243,11 +245,12 @@ module pg_loop_filters
       .RESULT_W(GAIN_W)
   ) u_freq_gain (
       .clk          (clk),
+      .load_gain    (valid_s1),
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
       .error        (freq_error_s2),
-      .gain         (gain_freq_s2),
+      .gain         (gain_freq_s1),
       .result       (freq_gain_s5)
   );
 
@@ -255,11 +258,12 @@ module pg_loop_filters
       .RESULT_W(GAIN_W)
   ) u_phase_gain (
       .clk          (clk),
+      .load_gain    (valid_s1),
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
       .error        (ped_error_s2),
-      .gain         (gain_phase_s2),
+      .gain         (gain_phase_s1),
       .result       (phase_gain_s5)
   );
 
@@ -267,11 +271,12 @@ module pg_loop_filters
       .RESULT_W(GAIN_W)
   ) u_phase_int_gain (
       .clk          (clk),
+      .load_gain    (valid_s1),
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
       .error        (ped_error_s2),
-      .gain         (gain_phase_int_s2),
+      .gain         (gain_phase_int_s1),
       .result       (phase_int_gain_s5)
   );
 

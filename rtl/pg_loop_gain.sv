@@ -4,6 +4,7 @@ module pg_loop_gain
     parameter int unsigned RESULT_W = 32
 ) (
     input  logic                       clk,
+    input  logic                       load_gain,
     input  logic                       load_products,
     input  logic                       load_sum,
     input  logic                       load_result,
@@ -18,6 +19,15 @@ module pg_loop_gain
   localparam logic signed [SUM_W-1:0] RESULT_MAX = SUM_W'((64'sd1 <<< (RESULT_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] RESULT_MIN = -SUM_W'(64'sd1 <<< (RESULT_W - 1));
 
+  // gain held for the products
+  gain_t held_gain;
+
+  always_ff @(posedge clk) begin
+    if (load_gain) begin
+      held_gain <= gain;
+    end
+  end
+
   // partial products of the two mantissa bytes
   logic signed [PARTIAL_W-1:0] partial_low_s1;
   logic signed [PARTIAL_W-1:0] partial_high_s1;
@@ -26,13 +36,13 @@ module pg_loop_gain
 
   always_ff @(posedge clk) begin
     if (load_products) begin
-      partial_low_s1  <= error * $signed({1'b0, gain.mantissa[HALF_MANT_W-1:0]});
-      partial_high_s1 <= error * $signed({1'b0, gain.mantissa[GAIN_MANT_W-1:HALF_MANT_W]});
-      shift_s1        <= gain.shift;
-      if (gain.shift == '0) begin
+      partial_low_s1  <= error * $signed({1'b0, held_gain.mantissa[HALF_MANT_W-1:0]});
+      partial_high_s1 <= error * $signed({1'b0, held_gain.mantissa[GAIN_MANT_W-1:HALF_MANT_W]});
+      shift_s1        <= held_gain.shift;
+      if (held_gain.shift == '0) begin
         round_s1 <= '0;
       end else begin
-        round_s1 <= SUM_W'(1) <<< (gain.shift - 1'b1);
+        round_s1 <= SUM_W'(1) <<< (held_gain.shift - 1'b1);
       end
     end
   end

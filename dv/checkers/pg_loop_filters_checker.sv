@@ -297,7 +297,7 @@ bind pg_loop_filters pg_loop_filters_checker u_loop_filters_checker (
     .job_s1                    (job_s1),
     .lock_state_s1             (monitor_loop_lock_state_s1),
     .freq_step_s1              (monitor_loop_freq_step_s1),
-    .gain_freq_s2              (gain_freq_s2),
+    .gain_freq_s2              (u_freq_gain.held_gain),
     .probe_running_s1          (monitor_loop_probe_running_s1),
     .probe_select_s1           (monitor_loop_probe_select_s1),
     .phase_update_s1           (control_s1.phase_update),
