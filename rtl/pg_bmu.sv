@@ -137,7 +137,6 @@ module pg_bmu
   chan_cfg_t job_cfg;
   logic capture_valid_s1;
   job_control_t capture_control_s1;
-  mf_value_t [PROJECTIONS-1:0] capture_ontime_s1;
 
   assign job_channel = mf_bmu_job.channel & channel_t'(CONFIG_CHANNELS - 1);
   assign job_cfg = regs_active_cfg[job_channel];
@@ -152,7 +151,6 @@ module pg_bmu
 
   always_ff @(posedge clk) begin
     if (mf_bmu_valid) begin
-      capture_ontime_s1 <= mf_bmu_fresh.ontime[PROJECTIONS-1:0];
       capture_control_s1.job <= mf_bmu_job;
       capture_control_s1.profile <= job_cfg.profile;
       capture_control_s1.detect_mask <= job_cfg.detect_mask;
@@ -174,11 +172,12 @@ module pg_bmu
 
   for (genvar p = 0; p < PROJECTIONS; p++) begin : g_project
     pg_bmu_project u_project (
-        .clk              (clk),
-        .capture_valid_s1 (capture_valid_s1),
-        .capture_ontime_s1(capture_ontime_s1[p]),
-        .product_valid_s2 (product_valid_s2),
-        .proj_s3          (proj_s3[p])
+        .clk             (clk),
+        .fresh_valid     (mf_bmu_valid),
+        .fresh_ontime    (mf_bmu_fresh.ontime[p]),
+        .capture_valid_s1(capture_valid_s1),
+        .product_valid_s2(product_valid_s2),
+        .proj_s3         (proj_s3[p])
     );
   end
 

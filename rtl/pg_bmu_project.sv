@@ -4,8 +4,9 @@ module pg_bmu_project
     localparam int unsigned HALF_TURN = 2 ** (ANGLE_W - 1)
 ) (
     input  logic                                  clk,
+    input  logic                                  fresh_valid,
+    input  mf_value_t                             fresh_ontime,
     input  logic                                  capture_valid_s1,
-    input  mf_value_t                             capture_ontime_s1,
     input  logic                                  product_valid_s2,
     output logic      [HALF_TURN-1:0][PROJ_W-1:0] proj_s3
 );
@@ -28,6 +29,15 @@ module pg_bmu_project
     rounded = sum + SUM_W'(2 ** (COEF_FRAC - 1));
     return PROJ_W'(rounded >>> COEF_FRAC);
   endfunction
+
+  // capture
+  mf_value_t capture_ontime_s1;
+
+  always_ff @(posedge clk) begin
+    if (fresh_valid) begin
+      capture_ontime_s1 <= fresh_ontime;
+    end
+  end
 
   // constant products
   logic signed [MF_W-1:0] real_s2;
