@@ -62,7 +62,8 @@ export RECIPE_TARGET = $@
 endif
 
 .PHONY: help lint elab test formal coverage coefficients sine-table \
-	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+	port-paths port-paths-blocks $(addprefix port-paths-,$(BUILDS))
 
 help:
 	@echo "targets: lint elab test formal coverage mutants synth pnr coefficients sine-table"
@@ -82,6 +83,20 @@ $(addprefix lint-,$(BUILDS)): lint-%: | build
 	$(SLANG) --top $(TOP) -G COHERENT=$($*_PARAM) -f $(RTL_F) $(MACRO_MODELS) 2>&1 \
 		| tee build/slang-$*.log
 	@grep -q "Build succeeded: 0 errors, 0 warnings" build/slang-$*.log
+
+# input-to-output paths of the units and layout blocks
+port-paths: $(addprefix port-paths-,$(BUILDS))
+
+# The block parameters in syn/syn.mk depend on BUILD, so a second make prints them for each build.
+$(addprefix port-paths-,$(BUILDS)): port-paths-%: | build
+	@mkdir -p build/port-paths/$*
+	@$(MAKE) -s --no-print-directory BUILD=$* port-paths-blocks > build/port-paths/$*/blocks.txt
+	$(PYTHON) scripts/port_paths.py --build $* --coherent $($*_PARAM) --top $(TOP) \
+		--blocks build/port-paths/$*/blocks.txt --rtl-list $(RTL_F) --macros $(MACRO_MODELS) \
+		--work build/port-paths/$* --yosys $(YOSYS) 2>&1 | tee build/port-paths/$*.log
+
+port-paths-blocks:
+	@$(foreach block,$(pnr_units_$(BUILD)),echo "$(block) $(call pnr_top,$(block)) $(call pnr_params,$(block))";)
 
 elab: $(addprefix elab-,$(BUILDS))
 
