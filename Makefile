@@ -68,7 +68,7 @@ endif
 help:
 	@echo "targets: lint elab test formal coverage mutants synth pnr coefficients sine-table"
 
-lint: lint-format $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS)) port-paths
 
 # every RTL file as the formatter writes it, with its default style
 lint-format: | build
