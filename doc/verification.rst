@@ -612,6 +612,16 @@ synchronizer flops. Each build is laid out in a folder of its own
 (``build/pnr-coherent``, ``build/pnr-noncoherent``), and the report names the
 build in its heading and closing line.
 
+``make port-paths``, which ``make lint`` runs, fails on every combinational
+path from an input port to an output port, with no flop or memory read port
+between them, of ``pg_cpm_demod`` and each unit it instantiates in both builds
+and of each layout block at its layout parameters. Under the composed budgets
+of ``syn/constraints.sdc`` such a path arrives at half the period and is
+required 40 ps earlier, so no layout of the block can meet it. The paths of a
+module are derived from those of its sub-modules, with the RAM macros taken as
+registered, and the raw ``rst_n`` into the reset synchronizer is the one path
+exempted at the top.
+
 Layout size parameters
 ----------------------
 
