@@ -107,9 +107,9 @@ been measured, and checks that fail, are listed under known issues.
 | path-metric spread | proved by induction, one lemma per task, on every two- and four-state table with two or four branches that merges within two or four symbols and every eight-state table with two branches that merges within three, with 6-bit metrics and branch metrics free within +-3; cover tasks reach the bound; exact selection at full width by BMC at depth 5 on two states | `make formal` (`formal-viterbi`) |
 | path-metric spread at 16 states and full width, outside the per-landing run | per-state step lemmas (one ending state, any start states, 16 states, 4 branches, branch metrics within +-3276) by induction at depth 5 and best-state lemmas on 16 free metrics, for every table that merges in exactly 1 to 4 symbols: spread bound 2 x 3276 x K, every bound reached by a cover; 26 tasks, 389 s of CPU time in all, longest 73 s. The induction over symbols that joins the lemmas is argued in the proof file, not checked by a tool | `make formal-viterbi-16` |
 | ingress write queue | no word lost, duplicated or reordered, and at most 14 of 16 entries used, proved by induction at full size | `make formal` (`formal-ingress`) |
-| per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 10 min 27 s of wall time and 77 min of CPU time, with the top-level harnesses built from a compiler profile; 1,452,019 checks passed, 0 failed, and no listed failure | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
+| per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 17 min 48 s of wall time and 113 min of CPU time on the present tree, with two small proof jobs on the machine beside it (10 min 27 s and 77 min on an idle machine on the tree before), with the top-level harnesses built from a compiler profile; 1,452,019 checks passed, 0 failed, and no listed failure | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
-| RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.69 % of lines, 97.98 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
+| RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.70 % of lines, 97.98 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | coherent build, on the RTL before the floor and loss runs and the size parameters of `pg_viterbi`, `pg_apb_regs`, `pg_error_detectors`, `pg_ingress` and `pg_lock_monitor`, whose defaults are proven unchanged: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane; 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build on the RTL before the floor and loss runs: 1,347,368 cells, 180,389.1 um2 including 19 macros (9,565.4 um2), WNS +256.6 ps and no violating endpoint, the worst in a filter lane's adder tree; 48 min and 5.1 GB. With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
 | layout with composed port budgets and the reset timed | five blocks pass at both corners with every net routed, no DRC violation and recovery and removal met: coherent `pg_vit_best`, `pg_det_project` and `pg_scheduler`, noncoherent `pg_vit_best` and `pg_vit_reference_1end`; coherent `pg_loop_gain`, `pg_bmu_project` and `pg_apb_channel` failed WC setup on the RTL before their input and read paths were registered, and have not been laid out since; the other blocks have not been run with these constraints (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes, the detector split and the release flop of the handshake outputs): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
@@ -289,7 +289,7 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, (a tuning run of the double-precision model that is not kept as a make target), against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol in the coherent build and 3e-3 in the noncoherent build, figures of an earlier tree that `make signal-tuning-3rc` remeasures (on the present tree coherent 3RC acquires from 1e-2 in 69 of 80 runs at 20 dB and 67 of 80 at 12 dB). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (a tuning run of the double-precision model that is not kept as a make target) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
-| Layout with the composed port budgets and the timed reset passes for five blocks and has not run on the present RTL for the others (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best`, `pg_det_project` and `pg_scheduler` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. Coherent `pg_loop_gain` and `pg_bmu_project` missed WC setup by 137.1 and 128.5 ps from input ports into the first stage of a multiplier, and `pg_apb_channel` by 505.5 ps on its path from input to output. Each is mended in the RTL (the parent's flop moved into the block, and the read multiplexer moved into `pg_apb_regs`), and `pg_det_lock_stats` likewise, but none has been laid out since. `pg_vit_acs` still takes its start states from a flop of `pg_viterbi` into a fan-out of about 130 loads, which missed WC setup by 4.8 ps under the earlier budget of 30 % of the period and is expected to fail by more at half the period; the register that moves into it waits for its formal harnesses to follow. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4 and 5 GB, and `pg_lock_monitor_reduced` at 7 GB with three routing threads; they need about 8 GB with two. The other coherent and noncoherent blocks have not been run with these constraints, because a block of about 20,000 cells takes 45 to 80 minutes and 6 to 8 GB, so only one or two run at a time. Their timing before placement (Layout above) leaves at least 84.7 ps at every port. With the grown channel configuration `pg_scheduler` needs a utilization of 16 % and `pg_admission` 5 % for their pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block |
+| Layout with the composed port budgets and the timed reset passes for five blocks and has not run on the present RTL for the others (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best`, `pg_det_project` and `pg_scheduler` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. Coherent `pg_loop_gain` and `pg_bmu_project` missed WC setup by 137.1 and 128.5 ps from input ports into the first stage of a multiplier, and `pg_apb_channel` by 505.5 ps on its path from input to output. Each is mended in the RTL (the parent's flop moved into the block, and the read multiplexer moved into `pg_apb_regs`), and `pg_det_lock_stats` likewise, but none has been laid out since. The input `error` of `pg_loop_gain` still enters the same partial-product multipliers from a flop of the parent, so that block is expected to fail WC setup from it until the error flops move in as well. `pg_vit_acs` still takes its start states from a flop of `pg_viterbi` into a fan-out of about 130 loads, which missed WC setup by 4.8 ps under the earlier budget of 30 % of the period and is expected to fail by more at half the period; the register that moves into it waits for its formal harnesses to follow. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4 and 5 GB, and `pg_lock_monitor_reduced` at 7 GB with three routing threads; they need about 8 GB with two. The other coherent and noncoherent blocks have not been run with these constraints, because a block of about 20,000 cells takes 45 to 80 minutes and 6 to 8 GB, so only one or two run at a time. Their timing before placement (Layout above) leaves at least 84.7 ps at every port. With the grown channel configuration `pg_scheduler` needs a utilization of 16 % and `pg_admission` 5 % for their pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block |
 | Sub-modules that are not layout blocks keep paths from an input port to an output port (`make port-paths` reports none at the ports it checks) | `make port-paths`, part of `make lint`, finds no such path at the ports of `pg_cpm_demod`, of each unit it instantiates and of each layout block in either build. The sub-modules `pg_scheduler_arbiter` (grant from request and priority mask), `pg_lock_rules` (reseed from the window rules) and `pg_sine_table` (magnitude from index) keep such paths. They are timed inside the block or unit that holds them, but would need a register at one side if one were laid out alone |
 | The assembled chip is not timed, so the margins between blocks are budgets, not results | The top level is not laid out. Wire and clock skew between two blocks must stay within 40 ps at setup and 10 ps at hold, and the reset distribution from `pg_reset_sync` must reach each unit's `rst_n` within its input budget of 833 ps. Each block's port delays are taken from the clock at one of its own flops, whose latency `make pnr-report` gives: the late WC latency runs from 116.4 ps (`pg_loop_gain`) to 173.8 ps (`pg_scheduler`) in the coherent build and reaches 183.0 ps in the noncoherent `pg_vit_reference_1end`, a spread of 66.6 ps, so the top-level clock tree must balance the blocks' insertion delays rather than deliver one latency to every block. Early and late arrival at one flop differ by up to 14 ps at WC, more than the hold margin, so an assembly must compare like arrivals. A route of 100 um between blocks with one BUFx2 driver takes about 80 ps by estimate, so long links between units would need a register or the assembled design timed with the routed blocks |
 | The error-detector checker sees a context start only as a job 0 of age 0, and two checkers compare 32-bit job numbers | `push_not_repeated` requires every push to be the next job of its channel or a job 0 of age 0, so a job 0 pushed twice within one context is not caught. Catching it needs the context-start strobe at the unit. The filter-bank and Viterbi checkers compare job numbers where the RTL uses the saturating age, so they would fire on legal input after 2^32 jobs of one channel (about 229 s of one channel at 600 MHz), which no simulation reaches |
@@ -307,5 +307,5 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | Three event-count checks of the directed loss scenarios of the loops bench fail on some seeds other than the committed one (`make unit-loops LOOPS_SEED=n`) | In the noncoherent build `loss` does not reach its timing loss on seeds 23 and 26, and `loss_run` does not count a run down on channel 2 on seed 28. These check that a scenario reached its event, and the RTL equals the bit-true model on every seed. The per-landing run uses seed 1. The random scenarios steer ten of sixteen channels through every false-lock, loss and floor run, and seeds 1 to 41 reach every one of them in both builds |
 | The noncoherent build meets the false-lock target with no margin (`make target-false-lock-rtl`: 19 of 20, 19 required) | Run 9117 waits at a timing false lock whose monitor sum lies inside the band and is re-seeded twice by the floor, but locks only at symbol 32,808, after the 30,000 of the rule. In the double-precision model the floor raised the noncoherent tuning runs from 151 to 157 of 160 |
 | `reset_neighbours` checks `DROP_COUNT` exactly only where no input beat falls between the last `STATUS` read that shows the reset pending and the first that shows it done (`make test-top`: 2 of 5 resets in the coherent build, 3 of 5 in the noncoherent build) | The bench records the cycle of every beat and APB access and bounds the drops of each reset from that record, because polling `STATUS` tells the end of the reset only to within a read. A fault that drops and counts one sample more, within that gap, moves the count and the context start in the model together, as before |
-| The run time of the per-landing run varies from run to run and has reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 10 minutes 27 seconds of wall time and 77 minutes of CPU time on an idle machine with the profile-guided harnesses (one measurement of the flow before them gave 26.2 minutes and 193 CPU minutes), and an earlier one 30 minutes 15 seconds and 118 minutes on nearly the same flow. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) an earlier flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
+| The run time of the per-landing run varies from run to run and has reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 17 minutes 48 seconds of wall time and 113 minutes of CPU time with two small proof jobs beside it, and the one before 10 minutes 27 seconds and 77 minutes on an idle machine, with the profile-guided harnesses (one measurement of the flow before them gave 26.2 minutes and 193 CPU minutes), and an earlier one 30 minutes 15 seconds and 118 minutes on nearly the same flow. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) an earlier flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
 | Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.50 % of lines and 97.91 % of branches on this tree, and on an earlier tree 97.80 % and 98.34 % against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
