@@ -190,8 +190,9 @@ The reference flops of these blocks see a late WC clock latency of 116.4 ps
 183.0 ps in the noncoherent `pg_vit_reference_1end`.
 
 `pg_loop_gain`, `pg_bmu_project` and `pg_det_lock_stats` now
-hold the flop of the parent that drives their deep inputs, so each such input
-enters a flop, and `pg_apb_channel` and `pg_profile_store` give their state to
+hold the flop of the parent that drives their gain, on-time, reference and
+projection inputs, so each of these enters a flop (the `error` input of
+`pg_loop_gain` does not yet), and `pg_apb_channel` and `pg_profile_store` give their state to
 the read multiplexer in `pg_apb_regs`. These blocks have not been laid out
 since. Before placement (`make synth-block`, WC) the blocks not yet laid out
 with these constraints leave the following worst slack at their ports:
