@@ -290,7 +290,7 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, (a tuning run of the double-precision model that is not kept as a make target), against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol in the coherent build and 3e-3 in the noncoherent build, figures of an earlier tree that `make signal-tuning-3rc` remeasures (on the present tree coherent 3RC acquires from 1e-2 in 69 of 80 runs at 20 dB and 67 of 80 at 12 dB). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (a tuning run of the double-precision model that is not kept as a make target) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
-| Layout with the composed port budgets and the timed reset passes for five blocks and has not run on the present RTL for the others (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best`, `pg_det_project` and `pg_scheduler` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. Coherent `pg_loop_gain` and `pg_bmu_project` missed WC setup by 137.1 and 128.5 ps from input ports into the first stage of a multiplier, and `pg_apb_channel` by 505.5 ps on its path from input to output. Each is mended in the RTL (the parent's flop moved into the block, and the read multiplexer moved into `pg_apb_regs`), and `pg_det_lock_stats` likewise, but none has been laid out since. The input `error` of `pg_loop_gain` still enters the same partial-product multipliers from a flop of the parent, so that block is expected to fail WC setup from it until the error flops move in as well. `pg_vit_acs` still takes its start states from a flop of `pg_viterbi` into a fan-out of about 130 loads, which missed WC setup by 4.8 ps under the earlier budget of 30 % of the period and is expected to fail by more at half the period; the register that moves into it waits for its formal harnesses to follow. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4 and 5 GB, and `pg_lock_monitor_reduced` at 7 GB with three routing threads; they need about 8 GB with two. The other coherent and noncoherent blocks have not been run with these constraints, because a block of about 20,000 cells takes 45 to 80 minutes and 6 to 8 GB, so only one or two run at a time. Their timing before placement (Layout above) leaves at least 84.7 ps at every port. With the grown channel configuration `pg_scheduler` needs a utilization of 16 % and `pg_admission` 5 % for their pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block |
+| Layout with the composed port budgets and the timed reset passes for five blocks and has not run on the present RTL for the others (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best`, `pg_det_project` and `pg_scheduler` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. Coherent `pg_loop_gain` and `pg_bmu_project` missed WC setup by 137.1 and 128.5 ps from input ports into the first stage of a multiplier, and `pg_apb_channel` by 505.5 ps on its path from input to output. Each is mended in the RTL (the parent's flop moved into the block, and the read multiplexer moved into `pg_apb_regs`), and `pg_det_lock_stats` likewise, but none has been laid out since. The input `error` of `pg_loop_gain` still enters the same partial-product multipliers from a flop of the parent, so that block is expected to fail WC setup from it until the error flops move in as well. `pg_vit_acs` still takes its start states from a flop of `pg_viterbi` into a fan-out of about 130 loads, which missed WC setup by 4.8 ps under the earlier budget of 30 % of the period and is expected to fail by more at half the period; the register that moves into it waits for its formal harnesses to follow. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4 and 5 GB, and `pg_lock_monitor_reduced` at 7 GB with three routing threads; they need about 8 GB with two. The other coherent and noncoherent blocks have not been run with these constraints, because a block of about 20,000 cells takes 45 to 80 minutes and 6 to 8 GB, so only one or two run at a time. Their timing before placement (Layout above) leaves at least 84.7 ps at every port. With the grown channel configuration `pg_scheduler` needs a utilization of 16 % and `pg_admission` 5 % for their pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block, and the logic that now sits in front of a moved flop (the write decision of `pg_apb_regs`, the configuration select of `pg_loop_filters`, the profile lookup of `pg_viterbi`) is timed only by a layout of its unit at reduced size |
 | Sub-modules that are not layout blocks keep paths from an input port to an output port (`make port-paths` reports none at the ports it checks) | `make port-paths`, part of `make lint`, finds no such path at the ports of `pg_cpm_demod`, of each unit it instantiates and of each layout block in either build. The sub-modules `pg_scheduler_arbiter` (grant from request and priority mask), `pg_lock_rules` (reseed from the window rules) and `pg_sine_table` (magnitude from index) keep such paths. They are timed inside the block or unit that holds them, but would need a register at one side if one were laid out alone |
 | The assembled chip is not timed, so the margins between blocks are budgets, not results | The top level is not laid out. Wire and clock skew between two blocks must stay within 40 ps at setup and 10 ps at hold, and the reset distribution from `pg_reset_sync` must reach each unit's `rst_n` within its input budget of 833 ps. Each block's port delays are taken from the clock at one of its own flops, whose latency `make pnr-report` gives: the late WC latency runs from 116.4 ps (`pg_loop_gain`) to 173.8 ps (`pg_scheduler`) in the coherent build and reaches 183.0 ps in the noncoherent `pg_vit_reference_1end`, a spread of 66.6 ps, so the top-level clock tree must balance the blocks' insertion delays rather than deliver one latency to every block. Early and late arrival at one flop differ by up to 14 ps at WC, more than the hold margin, so an assembly must compare like arrivals. A route of 100 um between blocks with one BUFx2 driver takes about 80 ps by estimate, so long links between units would need a register or the assembled design timed with the routed blocks |
 | The error-detector checker sees a context start only as a job 0 of age 0, and two checkers compare 32-bit job numbers | `push_not_repeated` requires every push to be the next job of its channel or a job 0 of age 0, so a job 0 pushed twice within one context is not caught. Catching it needs the context-start strobe at the unit. The filter-bank and Viterbi checkers compare job numbers where the RTL uses the saturating age, so they would fire on legal input after 2^32 jobs of one channel (about 229 s of one channel at 600 MHz), which no simulation reaches |
