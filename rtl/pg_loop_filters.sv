@@ -198,21 +198,19 @@ module pg_loop_filters
 
   job_t job_s2;
   loop_control_t control_s2;
-  logic signed [ERR_W-1:0] ted_error_s2;
-  logic signed [ERR_W-1:0] freq_error_s2;
-  logic signed [ERR_W-1:0] ped_error_s2;
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       job_s2 <= job_s1;
       control_s2 <= control_s1;
-      ted_error_s2 <= ted_error_s1;
-      freq_error_s2 <= freq_vq_s1 ? vq_error_s1 : fdd_error_s1;
-      ped_error_s2 <= ped_error_s1;
     end
   end
 
-  // gains, registered in stage 2 by each gain unit, results in stage 5
+  // errors and gains, registered in stage 2 by each gain unit, results in stage 5
+  logic signed [ERR_W-1:0] freq_error_s1;
+
+  assign freq_error_s1 = freq_vq_s1 ? vq_error_s1 : fdd_error_s1;
+
   gain_t gain_timing_s1;
   gain_t gain_freq_s1;
   gain_t gain_phase_s1;
@@ -232,11 +230,11 @@ module pg_loop_filters
       .RESULT_W(GAIN_W)
   ) u_timing_gain (
       .clk          (clk),
-      .load_gain    (valid_s1),
+      .load_inputs  (valid_s1),
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (ted_error_s2),
+      .error        (ted_error_s1),
       .gain         (gain_timing_s1),
       .result       (timing_gain_s5)
   );
@@ -245,11 +243,11 @@ module pg_loop_filters
       .RESULT_W(GAIN_W)
   ) u_freq_gain (
       .clk          (clk),
-      .load_gain    (valid_s1),
+      .load_inputs  (valid_s1),
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (freq_error_s2),
+      .error        (freq_error_s1),
       .gain         (gain_freq_s1),
       .result       (freq_gain_s5)
   );
@@ -258,11 +256,11 @@ module pg_loop_filters
       .RESULT_W(GAIN_W)
   ) u_phase_gain (
       .clk          (clk),
-      .load_gain    (valid_s1),
+      .load_inputs  (valid_s1),
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (ped_error_s2),
+      .error        (ped_error_s1),
       .gain         (gain_phase_s1),
       .result       (phase_gain_s5)
   );
@@ -271,11 +269,11 @@ module pg_loop_filters
       .RESULT_W(GAIN_W)
   ) u_phase_int_gain (
       .clk          (clk),
-      .load_gain    (valid_s1),
+      .load_inputs  (valid_s1),
       .load_products(valid_s2),
       .load_sum     (valid_s3),
       .load_result  (valid_s4),
-      .error        (ped_error_s2),
+      .error        (ped_error_s1),
       .gain         (gain_phase_int_s1),
       .result       (phase_int_gain_s5)
   );

@@ -4,7 +4,7 @@ module pg_loop_gain
     parameter int unsigned RESULT_W = 32
 ) (
     input  logic                       clk,
-    input  logic                       load_gain,
+    input  logic                       load_inputs,
     input  logic                       load_products,
     input  logic                       load_sum,
     input  logic                       load_result,
@@ -19,12 +19,14 @@ module pg_loop_gain
   localparam logic signed [SUM_W-1:0] RESULT_MAX = SUM_W'((64'sd1 <<< (RESULT_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] RESULT_MIN = -SUM_W'(64'sd1 <<< (RESULT_W - 1));
 
-  // gain held for the products
+  // error and gain held for the products
+  logic signed [ERR_W-1:0] held_error;
   gain_t held_gain;
 
   always_ff @(posedge clk) begin
-    if (load_gain) begin
-      held_gain <= gain;
+    if (load_inputs) begin
+      held_error <= error;
+      held_gain  <= gain;
     end
   end
 
@@ -36,9 +38,11 @@ module pg_loop_gain
 
   always_ff @(posedge clk) begin
     if (load_products) begin
-      partial_low_s1  <= error * $signed({1'b0, held_gain.mantissa[HALF_MANT_W-1:0]});
-      partial_high_s1 <= error * $signed({1'b0, held_gain.mantissa[GAIN_MANT_W-1:HALF_MANT_W]});
-      shift_s1        <= held_gain.shift;
+      partial_low_s1 <= held_error * $signed({1'b0, held_gain.mantissa[HALF_MANT_W-1:0]});
+      partial_high_s1 <= held_error * $signed(
+          {1'b0, held_gain.mantissa[GAIN_MANT_W-1:HALF_MANT_W]}
+      );
+      shift_s1 <= held_gain.shift;
       if (held_gain.shift == '0) begin
         round_s1 <= '0;
       end else begin

@@ -13,9 +13,10 @@ module pg_vit_acs #(
 ) (
     input  logic                                                            clk,
     input  logic                                                            rst_n,
+    input  logic                                                            start_load_s0,
+    input  logic [    ENDS-1:0][        BRANCHES-1:0][         STATE_W-1:0] start_state_s0,
     input  logic                                                            acs_valid_s1,
     input  logic [  STATES-1:0][        METRIC_W-1:0]                       old_metric_s1,
-    input  logic [    ENDS-1:0][        BRANCHES-1:0][         STATE_W-1:0] start_state_s1,
     input  logic [    ENDS-1:0][        BRANCHES-1:0][        SYMBOL_W-1:0] symbol_s1,
     input  logic [    ENDS-1:0][        BRANCHES-1:0][            BM_W-1:0] branch_metric_s1,
     input  logic [BRANCHES-1:0]                                             branch_enable_s1,
@@ -38,6 +39,16 @@ module pg_vit_acs #(
     difference = a - b;
     return !difference[METRIC_W-1] && (difference != '0);
   endfunction
+
+  // start states, registered here because they select the old metric of
+  // every branch and fan out too widely to come straight from a port
+  logic [ENDS-1:0][BRANCHES-1:0][STATE_W-1:0] start_state_s1;
+
+  always_ff @(posedge clk) begin
+    if (start_load_s0) begin
+      start_state_s1 <= start_state_s0;
+    end
+  end
 
   // candidates
   logic acs_valid_s2;

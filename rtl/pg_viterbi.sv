@@ -83,8 +83,9 @@ module pg_viterbi
   typedef state_context_t [ENDS-1:0] context_row_t;
   typedef logic [ENDS-1:0][STATE_CONTEXT_W-1:0] stored_row_t;
 
+  typedef logic [ENDS-1:0][BRANCHES-1:0][TRELLIS_STATE_W-1:0] start_states_t;
+
   typedef struct packed {
-    logic [ENDS-1:0][BRANCHES-1:0][TRELLIS_STATE_W-1:0] start_state;
     logic [ENDS-1:0][BRANCHES-1:0][SYMBOL_W-1:0] symbol;
     logic [BRANCHES-1:0] branch_enable;
     logic [ENDS-1:0] end_enable;
@@ -235,6 +236,7 @@ module pg_viterbi
   job_entry_t entry_s4;
   // verilator lint_on UNUSEDSIGNAL
   branch_t [ENDS-1:0][BRANCHES-1:0] branches_s4;
+  start_states_t start_state_s4;
   trellis_group_t group_s5;
 
   assign entry_s4 = job_table[tag_s[4].slot];
@@ -242,6 +244,9 @@ module pg_viterbi
   always_comb begin
     for (int k = 0; k < ENDS; k++) begin
       branches_s4[k] = regs_profiles[entry_s4.profile].table_entries[{tag_s[4].cycle, END_W'(k)}];
+      for (int j = 0; j < BRANCHES; j++) begin
+        start_state_s4[k][j] = TRELLIS_STATE_W'(branches_s4[k][j].start_state);
+      end
     end
   end
 
@@ -249,7 +254,6 @@ module pg_viterbi
     if (tag_s[4].valid) begin
       for (int k = 0; k < ENDS; k++) begin
         for (int j = 0; j < BRANCHES; j++) begin
-          group_s5.start_state[k][j] <= TRELLIS_STATE_W'(branches_s4[k][j].start_state);
           group_s5.symbol[k][j] <= branches_s4[k][j].symbol;
         end
         group_s5.end_enable[k] <= NUM_STATES_W'({tag_s[4].cycle, END_W'(k)}) < entry_s4.num_states;
@@ -258,7 +262,9 @@ module pg_viterbi
     end
   end
 
-  // branch metrics and reference candidates for the ACS
+  // branch metrics and reference candidates for the ACS, and the start states
+  // a stage ahead of it
+  start_states_t start_state_before_acs;
   trellis_group_t group_acs;
   logic [ENDS-1:0][BRANCHES-1:0][BM_W-1:0] metrics_acs;
   logic [ENDS-1:0][BRANCHES-1:0][REF_W-1:0] candidate_acs;
@@ -278,11 +284,13 @@ module pg_viterbi
       end
     end
 
+    assign start_state_before_acs = start_state_s4;
     assign group_acs = group_s5;
     assign metrics_acs = metrics_s[ACS_STAGE];
     assign candidate_acs = '0;
   end else begin : g_noncoherent
     logic [5:1][METRICS-1:0][REF_W-1:0] correlations_s;
+    start_states_t [ACS_STAGE-1:5] start_state_s;
     trellis_group_t [ACS_STAGE:6] group_s;
     logic [TRELLIS_STATES-1:0][REF_W-1:0] old_reference_s5;
     // verilator lint_off UNUSEDSIGNAL
@@ -296,6 +304,14 @@ module pg_viterbi
       for (int stage = 2; stage <= 5; stage++) begin
         if (tag_s[stage-1].valid) begin
           correlations_s[stage] <= correlations_s[stage-1];
+        end
+      end
+      if (tag_s[4].valid) begin
+        start_state_s[5] <= start_state_s4;
+      end
+      for (int stage = 6; stage < ACS_STAGE; stage++) begin
+        if (tag_s[stage-1].valid) begin
+          start_state_s[stage] <= start_state_s[stage-1];
         end
       end
       if (tag_s[5].valid) begin
@@ -324,13 +340,14 @@ module pg_viterbi
         .rst_n                 (rst_n),
         .select_valid_s1       (tag_s[5].valid),
         .old_reference_s1      (old_reference_s5),
-        .start_state_s1        (group_s5.start_state),
+        .start_state_s1        (start_state_s[5]),
         .correlation_s1        (correlations_s[5]),
         .bm_shift_s1           (entry_s5.bm_shift),
         .branch_metric_s6      (metrics_acs),
         .candidate_reference_s6(candidate_acs)
     );
 
+    assign start_state_before_acs = start_state_s[ACS_STAGE-1];
     assign group_acs = group_s[ACS_STAGE];
   end
 
@@ -385,9 +402,10 @@ module pg_viterbi
   ) u_acs (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .start_load_s0        (tag_s[ACS_STAGE-1].valid),
+      .start_state_s0       (start_state_before_acs),
       .acs_valid_s1         (tag_s[ACS_STAGE].valid),
       .old_metric_s1        (old_metric_acs),
-      .start_state_s1       (group_acs.start_state),
       .symbol_s1            (group_acs.symbol),
       .branch_metric_s1     (metrics_acs),
       .branch_enable_s1     (group_acs.branch_enable),
