@@ -61,9 +61,11 @@ module pg_vit_acs_exact_formal #(
   logic [ENDS-1:0] held_end_enable;
 
   always_ff @(posedge clk) begin
+    if (!started) begin
+      held_start <= start_state;
+    end
     if (issue) begin
       held_metric <= old_metric;
-      held_start <= start_state;
       held_branch_metric <= branch_metric;
       held_branch_enable <= branch_enable;
       held_end_enable <= end_enable;
@@ -100,9 +102,10 @@ module pg_vit_acs_exact_formal #(
   ) u_acs (
       .clk             (clk),
       .rst_n           (rst_n),
+      .start_load_s0   (!started),
+      .start_state_s0  (start_state),
       .acs_valid_s1    (issue),
       .old_metric_s1   (old_metric),
-      .start_state_s1  (start_state),
       .symbol_s1       ('0),
       .branch_metric_s1(branch_metric),
       .branch_enable_s1(branch_enable),

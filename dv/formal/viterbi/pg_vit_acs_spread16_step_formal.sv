@@ -65,12 +65,12 @@ module pg_vit_acs_spread16_step_formal #(
           branch_metrics_hold = 1'b0;
         end
         if (branch_enable[j] && !in_window(
-                old_metric[start_state[e][j]], previous_best, -SPREAD_BOUND, 0
+                old_metric[u_acs.start_state_s1[e][j]], previous_best, -SPREAD_BOUND, 0
             )) begin
           spread_holds = 1'b0;
         end
         if (branch_enable[j] && in_window(
-                old_metric[start_state[e][j]], depth_best, -OLD_REACH, OLD_REACH
+                old_metric[u_acs.start_state_s1[e][j]], depth_best, -OLD_REACH, OLD_REACH
             )) begin
           floor_predecessor[e] = 1'b1;
         end
@@ -101,9 +101,10 @@ module pg_vit_acs_spread16_step_formal #(
   ) u_acs (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .start_load_s0        (1'b1),
+      .start_state_s0       (start_state),
       .acs_valid_s1         (rst_n && acs_valid),
       .old_metric_s1        (old_metric),
-      .start_state_s1       (start_state),
       .symbol_s1            ('0),
       .branch_metric_s1     (branch_metric),
       .branch_enable_s1     (branch_enable),

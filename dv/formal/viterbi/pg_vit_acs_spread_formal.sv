@@ -133,9 +133,10 @@ module pg_vit_acs_spread_formal #(
   ) u_acs (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .start_load_s0        (1'b1),
+      .start_state_s0       (start_state),
       .acs_valid_s1         (rst_n && !issue_phase),
       .old_metric_s1        (old_metric),
-      .start_state_s1       (start_state),
       .symbol_s1            ('0),
       .branch_metric_s1     (branch_metric),
       .branch_enable_s1     (branch_enable),
