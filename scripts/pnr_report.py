@@ -163,12 +163,15 @@ def sdc_budgets(path, values, errors):
     output_max = min(delays[("set_output_delay", "-max")].values())
     input_min = max(delays[("set_input_delay", "-min")].values())
     output_min = max(delays[("set_output_delay", "-min")].values())
-    if input_max + output_max < clock["period"] - clock["-setup"]:
+    # Each block also charges the uncertainty at its own ports, so budgets that
+    # add up to the period leave the setup uncertainty, and minimum delays that
+    # add up to zero leave the hold uncertainty, to the wire and skew between blocks.
+    if input_max + output_max < clock["period"]:
         errors.append(f"{path.name}: input and output max {input_max:g} + {output_max:g} ps "
-                      f"below the period less setup uncertainty")
-    if input_min + output_min > clock["-hold"]:
+                      f"below the period, no margin left between blocks")
+    if input_min + output_min > 0:
         errors.append(f"{path.name}: input and output min {input_min:g} + {output_min:g} ps "
-                      f"above the hold uncertainty")
+                      f"above zero, no hold margin left between blocks")
 
 
 def block_result(build, block):

@@ -7,7 +7,8 @@ set hold_uncertainty 10
 # and the receiver's input maximum together cover the period, which leaves
 # each side half the period less the uncertainty and gives the 40 ps between
 # them to the wire and skew between blocks. For hold, the driver must keep its
-# output for the input minimum that the receiver assumes.
+# output for the input minimum that the receiver assumes, which leaves the
+# 10 ps of hold uncertainty between them.
 set input_max [expr {0.50 * $clk_period}]
 set output_max [expr {0.50 * $clk_period}]
 set input_min 20
@@ -16,8 +17,8 @@ set output_min [expr {-$input_min}]
 if {$input_max + $output_max < $clk_period} {
   error "constraints.sdc: input and output maximum delays leave no margin for the wire and skew between blocks"
 }
-if {$input_min + $output_min > $hold_uncertainty} {
-  error "constraints.sdc: input and output minimum delays leave a hold window unchecked"
+if {$input_min + $output_min > 0} {
+  error "constraints.sdc: input and output minimum delays leave no hold margin between blocks"
 }
 
 create_clock -name clk -period $clk_period [get_ports clk]
