@@ -56,7 +56,10 @@ no test covers a case or part of one, the row says so.
      - Each ending state also keeps the reference of its surviving branch's
        start state.
      - ``unit-viterbi`` and ``unit-loops`` in the noncoherent build,
-       ``test-top`` noncoherent runs bit-exact against the bit-true model
+       ``test-top`` noncoherent runs bit-exact against the bit-true model,
+       the noncoherent 3RC TED S-curve (``scurve_3rc_ted`` of
+       ``target-scurves``) and the false-lock runs of
+       ``target-false-lock-rtl``
    * - 4
      - In the coherent build a locked phase loop hides the FDD's drift and the
        phase slips within about 4,000 symbols.
@@ -67,7 +70,8 @@ no test covers a case or part of one, the row says so.
        ``target-acquisition`` (GMSK from a quarter of the symbol rate, met in
        both builds). Quaternary acquisition from a quarter of the symbol rate
        misses its target and is a listed known issue
-       (``target-acquisition-quaternary``, outside the per-landing run). No
+       (``target-acquisition-quaternary``, of which the first simulation of
+       each mode and build runs in the per-landing run). No
        test checks that the phase does not slip over the length of a BER
        run. The nearest is ``acquire_12db``, which requires a BER below 1e-3
        from the first lock to the end of a run of about 10,000 symbols and
@@ -81,10 +85,11 @@ no test covers a case or part of one, the row says so.
        initial values for unwritten context, and decisions start at symbol 0
        (job 36).
      - ``test-top`` from random initial state with enable in the first cycle
-       after reset, and unit tests of the filter bank and Viterbi engine with
-       random memory contents. ``make gate-x`` resets the netlist from X and
-       requires every control output known in every cycle. It runs outside
-       the per-landing run.
+       after reset (``global_reset``), and unit tests of the filter bank and
+       Viterbi engine with random memory contents. ``make gate-x`` resets the
+       netlist from X and requires every control output known in every
+       cycle. It runs outside the per-landing run and has not run on a
+       synthesized netlist of the present RTL (listed).
    * - 6
      - With the output stalled, two free entries and two jobs in flight, a
        third channel's commit flush takes an entry and a neighbour's word is
@@ -128,8 +133,10 @@ no test covers a case or part of one, the row says so.
        slot, and there are four profiles.
      - ``make test-top`` (``load_limit``), sixteen channels at exactly the
        admission limits of 512 MS/s and 128 Msym/s, which fills 128 million
-       of the 150 million job slots a second. Unit synthesis with memory
-       mapping (``make synth-unit``) runs outside the per-landing run.
+       of the 150 million job slots a second. The RAM macros are placed in
+       the RTL with the banking of the memory table, and synthesis
+       (``make synth``, ``make synth-unit``, outside the per-landing run)
+       keeps them as macros and maps only the ROMs.
    * - 10
      - The stated service bound ignored the spacing and in-flight waits, so a
        job could come 156 cycles late.

@@ -265,8 +265,14 @@ layout blocks. Every default is the shipped size, and only the defaults are
 built into the product.
 
 ======================  ===================  =======  =====================
-module                  parameter            shipped  layout block
+module                  parameter            shipped  reduced
 ======================  ===================  =======  =====================
+``pg_nco_derotator``    ``LANES``            4        2
+``pg_nco_derotator``    ``GROUP_W``          2        3
+``pg_farrow``           ``LANES``            4        2
+``pg_farrow``           ``GROUP_W``          2        1
+``pg_farrow``           ``WINDOW_W``         4        2
+``pg_farrow``           ``COUNT_W``          4        2
 ``pg_farrow``           ``OUTPUTS``          4        2
 ``pg_farrow``           ``READ_SAMPLES``     16       4
 ``pg_farrow``           ``JOB_SAMPLES``      13       3
@@ -278,6 +284,7 @@ module                  parameter            shipped  layout block
 ``pg_bmu``              ``PROJECTIONS``      4        2
 ``pg_bmu``              ``CONFIG_CHANNELS``  16       1
 ``pg_bmu``              ``CONFIG_PROFILES``  4        1
+``pg_vit_reference``    ``ENDS``             4        1
 ``pg_viterbi``          ``ENDS``             4        2
 ``pg_viterbi``          ``CONFIG_CHANNELS``  16       2
 ``pg_viterbi``          ``CONFIG_PROFILES``  4        2
@@ -291,7 +298,13 @@ module                  parameter            shipped  layout block
 ``pg_ingress``          ``CHANNELS``         16       8
 ``pg_ingress``          ``QUEUE_WORDS``      16       4
 ``pg_lock_monitor``     ``CHANNELS``         16       4
+``pg_loop_filters``     ``CHANNELS``         16       2
 ======================  ===================  =======  =====================
+
+Each reduced size is that of a layout block, except that ``pg_admission``
+takes two channels only inside a reduced ``pg_apb_regs`` and is laid out
+whole as a block of its own, and that ``pg_error_detectors`` (below) and
+``pg_loop_filters`` (38,694 cells at two channels) have no layout block.
 
 A reduced ``pg_farrow`` keeps its line assembly, job slots, history and the
 whole interpolation pipeline at full width. It needs

@@ -258,7 +258,7 @@ Checked against the release rule of the requirements:
 
 | rule | state |
 |---|---|
-| every feature built | met. Every unit and mode of the requirements runs at the top level in both builds. The filter bank has 120 real multipliers, which the microarchitecture reads as the 128 allowed less the 8 that would not make a whole lane |
+| every feature built | met. Every unit and mode of the requirements runs at the top level in both builds. The filter bank has 120 real multipliers in three lanes of 40, within the 128 allowed |
 | no known data corruption or hang | met on the known-issues list. Every channel of every test is bit-exact against the bit-true model. A listed lock failure (a late lock or a wait at a timing false point of noncoherent 3RC at 10 dB) keeps the channel running, judged every window and re-seeded by the monitor, and a commit or soft reset restarts it. Samples of a channel whose input stops are held until input resumes |
 | targets measured | detection loss (the BER curve from the bit-true model, which an RTL segment of 143,264 symbols matches word for word), GMSK acquisition, false lock, isolation and the service bound are met. Quaternary acquisition from a quarter of the symbol rate is missed and listed |
 | correctness properties | S-curves of every detector of both builds within 5 % (`make target-scurves`). Path metrics proven not to overflow at 2, 4 and 8 states, and at 16 states as per-state lemmas whose induction over symbols is argued by hand (listed). NCO wrap checked bit-exact in `make unit-front-end`. Service bound proven at four channels |
@@ -266,7 +266,7 @@ Checked against the release rule of the requirements:
 | synthesized netlist in one top-level test | met unit by unit (`make gate-units`): every unit of the coherent build, and every unit whose RTL differs in the noncoherent build, has passed inside the RTL top at gate level, bit-exact against the bit-true model, the noncoherent `pg_viterbi` and `pg_bmu` runs on the RTL before the floor and loss runs. The full-size netlist has not been simulated, because it does not fit a gate-level simulation beside other work on a machine of 24 GB (listed) |
 | netlist from X in Icarus leaves reset with every control output known | met on the full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes and the detector split), and on the present RTL only on the netlist that Yosys elaborates from the RTL, not on a synthesized netlist of the present RTL or in the noncoherent build. Its compile takes 12.4 GB, so it needs the machine alone |
 | full-size synthesis meets 600 MHz before placement | met in both builds on the RTL before the floor and loss runs. On the present RTL only the changed unit was synthesized (`pg_lock_monitor`, +645.5 ps) |
-| RTL rules of the deliverable | every RTL file is as Verible formats it (`make lint`), and no file holds more than about 600 lines of logic since the lock monitor was split into three files, proven equivalent by eqy in both builds at 4 and 16 channels |
+| RTL rules of the deliverable | every RTL file is as Verible formats it (`make lint`), and no file holds more than about 600 lines of logic since the lock monitor was split into three files, proven equivalent to the single file by eqy in both builds at 4 and 16 channels (a run whose script is not kept in the tree) |
 
 Release 1.0 is therefore not declared. The lines that keep it back are
 the layout of the blocks that have not passed or not run with the composed
@@ -281,7 +281,8 @@ measured, or a weakness found by a test or by reasoning. A check of the
 per-landing run that fails is also listed in `dv/known_issues.txt`, so it
 runs and prints its failure without failing that run. No check of the
 per-landing run fails at present, so the file is empty. The figure runs
-outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
+outside it (`make target-acquisition-quaternary`, whose first simulation of
+each mode and build also runs in the per-landing run, `make quaternary-draws`,
 `make pnr`, `make gate-units`) print their failures as failures.
 
 | issue | reason |
@@ -298,7 +299,7 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | Full-size synthesis has not run on the present RTL (`make synth`, `make synth BUILD=noncoherent`) | Both builds met 600 MHz before placement on the RTL before the floor and loss runs (+280.5 ps and +256.6 ps). Since then the lock monitor and the channel configuration grew, and only the lock monitor was synthesized again (49,246 cells, +645.5 ps). The runs take 3.0 to 5.1 GB and 34 to 48 minutes, and the memory went to layout blocks instead |
 | The netlist from X has not run on the present RTL or in the noncoherent build (`make gate-x`) | It passed on the full-size coherent netlist of an earlier RTL (1,179,026 cells), before the control fixes, the detector split and the release flop that now drives TREADY and gates TVALID and PREADY, outputs that the check watches. On the present RTL it passes on the netlist that Yosys elaborates from the RTL, with TREADY first high two cycles after release. Its Icarus compile takes 12.4 GB, so it needs the machine without a layout beside it |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
-| Some unit-netlist runs inside the RTL top are on the RTL before the floor and loss runs (`make gate-units`) | The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are on the RTL before the floor and loss runs, with both fields 0. Every coherent run and the other noncoherent runs are on the RTL with them. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Translation takes about 20 kB a cell, so a run fits about 240,000 cells under a 5 GB limit |
+| Some unit-netlist runs inside the RTL top are on the RTL before the floor and loss runs (`make gate-units`) | The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are on the RTL before the floor and loss runs, with both fields 0. Every coherent run and the other noncoherent runs are on the RTL with them. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Each run must fit the 3 GB cap that `make gate-units` sets (`GATE_UNIT_CAP`) |
 | For GMSK the noncoherent TED and the monitor TED cross zero at a delay of about -0.05 symbol (`make target-scurves`) | The coherent TED crosses at zero. The bit-true and double-precision models agree, so this is the specified detector, and a noncoherent channel tracks about 0.05 symbol from the coherent timing point. Its cost is inside the noncoherent BER figures above |
 | A channel whose input stops keeps up to 19 samples unprocessed | A job waits for 13 samples in the macro, so up to 19 samples (12 in the macro and 7 in the staging word) can be left. They are processed when input resumes, and a soft reset or the enabling of a disabled channel discards them |
 | The size parameters of the layout blocks are proven to leave the shipped build unchanged except in four units (verification chapter, Layout size parameters) | The noncoherent `pg_bmu` proof was undecided after 20 minutes, the noncoherent `pg_viterbi` proof ran out of its 2 GB cap with 24,042 of 26,314 points proven and none failed, the noncoherent `pg_apb_regs` was not checked, and `pg_profile_store` was checked by random writes and reads only. Every unit bench and top-level test runs at the shipped sizes, bit-exact against the bit-true model in both builds |
@@ -309,4 +310,4 @@ outside it (`make target-acquisition-quaternary`, `make quaternary-draws`,
 | The noncoherent build meets the false-lock target with no margin (`make target-false-lock-rtl`: 19 of 20, 19 required) | Run 9117 waits at a timing false lock whose monitor sum lies inside the band and is re-seeded twice by the floor, but locks only at symbol 32,808, after the 30,000 of the rule. In the double-precision model the floor raised the noncoherent tuning runs from 151 to 157 of 160 |
 | `reset_neighbours` checks `DROP_COUNT` exactly only where no input beat falls between the last `STATUS` read that shows the reset pending and the first that shows it done (`make test-top`: 2 of 5 resets in the coherent build, 3 of 5 in the noncoherent build) | The bench records the cycle of every beat and APB access and bounds the drops of each reset from that record, because polling `STATUS` tells the end of the reset only to within a read. A fault that drops and counts one sample more, within that gap, moves the count and the context start in the model together, as before |
 | The run time of the per-landing run varies from run to run and has reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 17 minutes 48 seconds of wall time and 113 minutes of CPU time with two small proof jobs beside it, and the one before 10 minutes 27 seconds and 77 minutes on an idle machine, with the profile-guided harnesses (one measurement of the flow before them gave 26.2 minutes and 193 CPU minutes), and an earlier one 30 minutes 15 seconds and 118 minutes on nearly the same flow. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) an earlier flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
-| Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.50 % of lines and 97.91 % of branches on this tree, and on an earlier tree 97.80 % and 98.34 % against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
+| Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`, `load_limit`, `acquire_quarter_*`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.50 % of lines and 97.91 % of branches on this tree, and on an earlier tree 97.80 % and 98.34 % against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
