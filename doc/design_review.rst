@@ -136,7 +136,7 @@ no test covers a case or part of one, the row says so.
        of the 150 million job slots a second. The RAM macros are placed in
        the RTL with the banking of the memory table, and synthesis
        (``make synth``, ``make synth-unit``, outside the per-landing run)
-       keeps them as macros and maps only the ROMs.
+       keeps them as macros and maps only the ROMs to logic.
    * - 10
      - The stated service bound ignored the spacing and in-flight waits, so a
        job could come 156 cycles late.
