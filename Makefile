@@ -39,7 +39,7 @@ coherent_PARAM := 1
 noncoherent_PARAM := 0
 
 UNIT_TESTS := unit-ingress unit-egress unit-scheduler unit-apb-regs \
-	unit-front-end unit-mf-bank unit-viterbi unit-loops
+	unit-front-end unit-mf-bank unit-viterbi unit-loops unit-flow
 MODEL_TESTS := unit-model unit-signal
 TARGET_TESTS := target-detection-loss target-scurves target-false-lock
 FORMAL_TARGETS := formal-scheduler formal-viterbi

@@ -66,13 +66,16 @@ def parse_summary(path, errors):
             if not match:
                 continue
             if key is not None:
-                values[key] = kind(match.group(1))
-                break
-            if pattern.pattern.startswith("^(WC|BC)"):
+                name, value = key, kind(match.group(1))
+            elif pattern.pattern.startswith("^(WC|BC)"):
                 name = f"{match.group(1)} {match.group(2)}"
+                value = kind(match.group(3)) if kind else None
             else:
                 name = f"{match.group(1)}_{match.group(2)}_path"
-            values[name] = kind(match.group(3)) if kind else None
+                value = kind(match.group(3)) if kind else None
+            if name in values:
+                errors.append(f"{path.name}:{number}: field '{name}' given again")
+            values[name] = value
             break
         else:
             errors.append(f"{path.name}:{number}: unparsed line '{line}'")
@@ -114,9 +117,13 @@ def sdc_budgets(path, values, errors):
         numbers = [float(word) for word in words if re.fullmatch(r"-?\d+(?:\.\d+)?", word)]
         if words[0] == "create_clock" and "-period" in words:
             clock["period"] = float(words[words.index("-period") + 1])
-        elif words[0] == "set_clock_uncertainty" and words[1] in ("-setup", "-hold"):
+        elif (words[0] == "set_clock_uncertainty" and len(words) > 2 and words[1] in ("-setup", "-hold")
+              and numbers):
             clock[words[1]] = float(words[2])
-        elif words[0] in ("set_input_delay", "set_output_delay") and ports and ("-max" in words) != ("-min" in words):
+        elif (words[0] in ("set_input_delay", "set_output_delay") and ports
+              and ("-max" in words) != ("-min" in words)
+              and re.search(r"-clock \[get_clocks \{clk\}\]", line)
+              and not any(word in words for word in ("-clock_fall", "-rise", "-fall"))):
             limit = "-max" if "-max" in words else "-min"
             delays.setdefault((words[0], limit), {}).update((port, numbers[0]) for port in ports)
             pins = re.findall(r"-reference_pin \[get_pins (?:\{([^}]*)\}|([^]\s]+))\]", line)
@@ -213,10 +220,23 @@ def block_result(build, block):
             slack = values.get(f"{corner} {field}")
             if slack is not None and slack < 0:
                 errors.append(f"{corner} {field.split('_')[0]} slack {slack:.1f} ps")
+        for check in ("setup", "hold", "recovery", "removal"):
+            total = values.get(f"{corner} {check}_tns")
+            worst = values.get(f"{corner} {check}_wns")
+            if total is not None and total < 0 and (worst is None or worst >= 0):
+                errors.append(f"{corner} {check} total negative slack {total:.1f} ps")
+        for clock in ("reference", "clock"):
+            for limit in ("min", "max"):
+                key = f"{corner} {clock}_latency_{limit}"
+                if key in values and values[key] is None and values.get("reference_pin") != "none":
+                    errors.append(f"no {corner} {clock} latency {limit}")
         for check in ("recovery", "removal"):
             slack = values.get(f"{corner} {check}_wns")
             if slack is not None and slack < 0:
                 errors.append(f"{corner} {check} slack {slack:.1f} ps")
+            if (f"{corner} {check}_wns" in values and slack is None
+                    and values.get(f"{corner} {check}_endpoints", 0) > 0):
+                errors.append(f"{corner} {check} checked at endpoints with no slack")
             checked = values.get(f"{corner} {check}_endpoints")
             if checked is not None and checked < values.get("async_pins", 0):
                 errors.append(f"{corner} {check} checked at {checked:.0f} of "

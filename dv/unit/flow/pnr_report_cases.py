@@ -67,12 +67,12 @@ CASES = [
     ("setup budgets do not compose", BMU,
      [("sdc", r"^set_input_delay 833\.0000 (.*) \[get_ports \{fresh_valid\}\]$",
        r"set_input_delay 700.0000 \1 [get_ports {fresh_valid}]")],
-     ["6_final.sdc: input and output max 700 + 833 ps below the period less setup uncertainty"]),
+     ["6_final.sdc: input and output max 700 + 833 ps below the period, no margin left between blocks"]),
 
     ("hold budgets do not compose", BMU,
      [("sdc", r"^set_output_delay -20\.0000 (.*) \[get_ports \{proj_s3\[0\]\}\]$",
        r"set_output_delay 0.0000 \1 [get_ports {proj_s3[0]}]")],
-     ["6_final.sdc: input and output min 20 + 0 ps above the hold uncertainty"]),
+     ["6_final.sdc: input and output min 20 + 0 ps above zero, no hold margin left between blocks"]),
 
     ("input without a drive", BMU,
      [("sdc", r"^set_driving_cell .* \[get_ports \{fresh_valid\}\]\n", "")],
@@ -111,6 +111,35 @@ CASES = [
     ("error in the final report step", BMU,
      [("report", r"(?=^Elapsed time)", "[ERROR RCX-0000] extraction stopped\n")],
      ["6_report.log: error in the final report step"]),
+
+    ("reference latency none", BMU,
+     [("summary", r"^WC reference_latency_(min|max) .*$", r"WC reference_latency_\1 none")],
+     ["no WC reference latency min", "no WC reference latency max"]),
+
+    ("field given twice", BMU,
+     [("summary", r"^(WC setup_wns .*)$", r"WC setup_wns -50.0\n\1")],
+     ["signoff_timing.txt:16: field 'WC setup_wns' given again"]),
+
+    ("negative total slack beside a positive worst slack", BMU,
+     [("summary", r"^WC setup_tns .*$", "WC setup_tns -120.0")],
+     ["WC setup total negative slack -120.0 ps"]),
+
+    ("asynchronous pins with no slack", BMU,
+     [("summary", r"^async_pins 0$", "async_pins 6"),
+      ("summary", r"^(WC|BC) (recovery|removal)_endpoints 0$", r"\1 \2_endpoints 6")],
+     [f"{corner} {check} checked at endpoints with no slack"
+      for corner in ("WC", "BC") for check in ("recovery", "removal")]),
+
+    ("port delay on the falling edge", BMU,
+     [("sdc", r"^set_input_delay 833\.0000 -clock \[get_clocks \{clk\}\] (.*) \[get_ports \{fresh_valid\}\]$",
+       r"set_input_delay 833.0000 -clock [get_clocks {clk}] -clock_fall \1 [get_ports {fresh_valid}]")],
+     ["6_final.sdc: unexpected line 'set_input_delay 833.0000 -clock [get_clocks {clk}] -clock_fall -max "
+      f"-add_delay -reference_pin [get_pins {{{BMU_FLOP}}}] [get_ports {{fresh_valid}}]'",
+      "6_final.sdc: set_input_delay -max on 3 of 4 ports"]),
+
+    ("uncertainty with no value", BMU,
+     [("sdc", r"^(set_clock_uncertainty -hold .*)$", r"set_clock_uncertainty\n\1")],
+     ["6_final.sdc: unexpected line 'set_clock_uncertainty'"]),
 
     ("missing DRC report", BMU,
      [("drc", None, None)],
