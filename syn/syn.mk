@@ -54,7 +54,7 @@ synth-block:
 		TIMING_SUMMARY=$(block_syn_dir)/timing_summary.txt)
 	@awk -f syn/timing_summary.awk $(block_syn_dir)/timing_summary.txt
 
-# Layout blocks. Units up to about 40,000 cells go through whole. The larger
+# Layout blocks. Units up to about 35,000 cells go through whole. The larger
 # units go through their repeated sub-blocks, and a sub-block with a size
 # parameter also at a reduced size. A block is a module name, or a name given
 # its own top and parameters below. Cell counts are from make synth-unit.

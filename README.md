@@ -111,7 +111,7 @@ been measured, and checks that fail, are listed under known issues.
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.70 % of lines, 97.98 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | coherent build, on the RTL before the floor and loss runs and the size parameters of `pg_viterbi`, `pg_apb_regs`, `pg_error_detectors`, `pg_ingress` and `pg_lock_monitor`, whose defaults are proven unchanged: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane; 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build on the RTL before the floor and loss runs: 1,347,368 cells, 180,389.1 um2 including 19 macros (9,565.4 um2), WNS +256.6 ps and no violating endpoint, the worst in a filter lane's adder tree; 48 min and 5.1 GB. With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
-| layout with composed port budgets and the reset timed | five blocks pass at both corners with every net routed, no DRC violation and recovery and removal met: coherent `pg_vit_best`, `pg_det_project` and `pg_scheduler`, noncoherent `pg_vit_best` and `pg_vit_reference_1end`; coherent `pg_loop_gain`, `pg_bmu_project` and `pg_apb_channel` failed WC setup on the RTL before their input and read paths were registered, and have not been laid out since; the other blocks have not been run with these constraints (see Layout below and known issues) | `make pnr`, `make pnr-report` |
+| layout with composed port budgets and the reset timed | eight blocks pass at both corners with every net routed, no DRC violation and recovery and removal met: coherent `pg_vit_best`, `pg_det_project`, `pg_loop_gain`, `pg_bmu_project`, `pg_scheduler` and `pg_det_lock_stats`, noncoherent `pg_vit_best` and `pg_vit_reference_1end`; the other blocks have not passed with these constraints (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes, the detector split and the release flop of the handshake outputs): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
 | unit netlists inside the RTL top, bit-exact | Verilator with the functional cell models, every flop, latch and RAM word from a random start, GMSK and quaternary 2RC channels through acquisition into tracking, every output word, the lock state and the lock counters equal to the bit-true model: at gate level in passing runs are, in the coherent build, `pg_scheduler` with `pg_egress`, `pg_ingress`, `pg_viterbi` with `pg_bmu`, `pg_front_end`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor`, `pg_apb_regs` (its channel blocks as RTL), `pg_apb_channel` (all sixteen), `pg_mf_lane` (all three) and `pg_mf_bank` (its lanes as RTL), so every unit of the coherent build, and in the noncoherent build `pg_viterbi` (its phase reference as RTL), the phase reference `pg_vit_reference` alone, `pg_bmu`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor` and `pg_apb_regs` (its channel blocks, the same RTL in both builds, as RTL), so every unit whose RTL differs between the builds; 44,069 to 144,035 cells a run (see the verification chapter, Unit netlists in the RTL top) | `make gate-units` |
@@ -157,54 +157,56 @@ from `syn/config.mk` and `syn/constraints.sdc` at 600 MHz into
 `make pnr-report` prints routed nets, router DRC violations, setup, hold,
 recovery and removal slack at the slow (WC) and fast (BC) corners, and
 checks that the port budgets in each block's final constraints compose. The
-whole design and the units above about 40,000 cells are too large to route
+whole design and the units above about 35,000 cells are too large to route
 on a machine of 24 GB, so they are run through their repeated sub-blocks.
 The noncoherent build lays out only the blocks whose logic differs from the
-coherent build. Slack is in ps.
+coherent build. The runs below were made one or two at a time under an
+address-space cap set by hand (`prlimit`), which the make targets do not
+set. Slack is in ps.
 
 Each block is timed alone, with input and output maximum delays of half the
 period, an input minimum of 20 ps and an output minimum of -20 ps, taken from
 the clock at one of its own flops, a BUFx2 driving every input and 3.898 fF
 on every output. A path between two blocks is therefore covered by the checks
 of both, with 40 ps of setup and 10 ps of hold left for the wire and clock
-skew between them. The synchronized reset enters every block as such an
-input, so recovery and removal are checked at every asynchronous pin. The top
-level is not laid out, so the wire and skew between blocks and the reset
-distribution from `pg_reset_sync` to each unit are budgets that an assembled
-chip must meet, not checked results (listed). `make pnr-report` gives each
-block's reference flop and its clock latency for that purpose.
+skew between them, and `make pnr-report` fails a block whose budgets leave
+less. The synchronized reset enters every block as such an input, so
+recovery and removal are checked at every asynchronous pin. The top level is
+not laid out, so the wire and skew between blocks and the reset distribution
+from `pg_reset_sync` to each unit are budgets that an assembled chip must
+meet, not checked results (listed). `make pnr-report` gives each block's
+reference flop and its clock latency for that purpose. `make unit-flow`, part
+of `make test`, runs the report on a committed copy of a routed
+`pg_bmu_project` and on one edited copy for each check, each of which must
+fail with its own note.
 
 | build | block | run as | cells | DRC | WC setup, hold | BC setup, hold | WC, BC recovery and removal | result |
 |---|---|---|---|---|---|---|---|---|
-| coherent | `pg_vit_best` | whole, in `pg_viterbi` | 1,168 | 0 | 81.2, 53.7 | 466.5, 29.9 | 726.7, 35.3; 759.6, 20.2 | pass (5 min, 1.3 GB) |
-| coherent | `pg_det_project` | one of ten in `pg_error_detectors` | 4,487 | 0 | 142.4, 50.3 | 587.5, 27.9 | no asynchronous pin | pass (9 min, 2.2 GB) |
-| coherent | `pg_scheduler` | whole | 17,642 | 0 | 81.8, 17.3 | 471.8, 10.6 | 370.4, 24.7; 582.4, 17.0 | pass at a utilization of 16 % for its 9,341 pins (81 min, 7.8 GB, two threads) |
-| coherent | `pg_loop_gain` | one of four in `pg_loop_filters` | 5,611 | 0 | -137.1, 56.1 | 360.6, 32.4 | no asynchronous pin | fail on the RTL before the gain was registered in the block: WC setup from the input `gain` into the first partial products of its multiplier (8 min, 2.1 GB) |
-| coherent | `pg_bmu_project` | one of four in `pg_bmu` | 7,582 | 0 | -128.5, 63.9 | 361.0, 31.1 | no asynchronous pin | fail on the RTL before the on-time value was registered in the block: WC setup from the input `capture_ontime_s1` into the products of its first stage (11 min, 3.2 GB) |
-| coherent | `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 9,971 | 0 | -505.5, 43.3 | -256.3, 22.7 | 393.9, 31.7; 573.7, 27.4 | fail on the RTL before the read multiplexer left the block: WC and BC setup on the path from the input `apb_word` to the output `apb_read_data` (14 min, 3.6 GB) |
-| noncoherent | `pg_vit_best` | whole, in `pg_viterbi`, at its noncoherent payload | 2,057 | 0 | 79.1, 44.7 | 436.3, 25.6 | 700.1, 40.9; 747.6, 21.7 | pass (4 min, 1.7 GB) |
-| noncoherent | `pg_vit_reference_1end` | `pg_vit_reference` (about 105,000 cells) at one branch end | 26,276 | 0 | 176.3, 47.9 | 486.9, 22.3 | 680.2, 41.2; 738.3, 20.3 | pass in its third attempt (36 min, 8.3 GB, detailed routing with two threads). The first two stopped in detailed routing at a 7 GB cap |
+| coherent | `pg_vit_best` | whole, in `pg_viterbi` | 1,168 | 0 | 81.2, 53.7 | 466.5, 29.9 | 726.7, 35.3; 759.6, 20.2 | pass (4 min, 1.3 GB) |
+| coherent | `pg_det_project` | one of ten in `pg_error_detectors` | 4,487 | 0 | 142.4, 50.3 | 587.5, 27.9 | no asynchronous pin | pass (10 min, 2.0 GB) |
+| coherent | `pg_loop_gain` | one of four in `pg_loop_filters` | 4,146 | 0 | 325.0, 55.3 | 601.4, 30.1 | no asynchronous pin | pass (11 min, 1.9 GB) |
+| coherent | `pg_bmu_project` | one of four in `pg_bmu` | 6,484 | 0 | 353.8, 52.1 | 560.0, 26.6 | no asynchronous pin | pass (11 min, 2.4 GB) |
+| coherent | `pg_scheduler` | whole | 17,642 | 0 | 81.8, 17.3 | 471.8, 10.6 | 370.4, 24.7; 582.4, 17.0 | pass at a utilization of 16 % for its 9,341 pins (81 min, 7.8 GB) |
+| coherent | `pg_det_lock_stats` | at two of its four projections, in `pg_error_detectors` | 25,189 | 0 | 83.5, 45.6 | 468.5, 25.1 | no asynchronous pin | pass (52 min, 7.7 GB) |
+| noncoherent | `pg_vit_best` | whole, in `pg_viterbi`, at its noncoherent payload | 2,057 | 0 | 79.1, 44.7 | 436.3, 25.6 | 700.1, 40.9; 747.6, 21.7 | pass (5 min, 1.6 GB) |
+| noncoherent | `pg_vit_reference_1end` | `pg_vit_reference` (about 105,000 cells) at one branch end | 26,276 | 0 | 176.3, 47.9 | 486.9, 22.3 | 680.2, 41.2; 738.3, 20.3 | pass in its third attempt (36 min, 8.3 GB). The first two stopped in detailed routing at a 7 GB cap |
 
-The reference flops of these blocks see a late WC clock latency of 116.4 ps
-(`pg_loop_gain`) to 173.8 ps (`pg_scheduler`) in the coherent build and
-183.0 ps in the noncoherent `pg_vit_reference_1end`.
+Every run used two routing threads. The late WC clock latency at the
+reference flop is 124.2 ps (`pg_vit_best`) to 185.2 ps
+(`pg_det_lock_stats`) in the coherent build, and 121.3 ps (`pg_vit_best`) to
+183.0 ps (`pg_vit_reference_1end`) in the noncoherent build.
 
-`pg_loop_gain`, `pg_bmu_project` and `pg_det_lock_stats` now
-hold the flop of the parent that drives their gain, on-time, reference and
-projection inputs, so each of these enters a flop (the `error` input of
-`pg_loop_gain` does not yet), and `pg_apb_channel` and `pg_profile_store` give their state to
-the read multiplexer in `pg_apb_regs`. These blocks have not been laid out
-since. Before placement (`make synth-block`, WC) the blocks not yet laid out
-with these constraints leave the following worst slack at their ports:
+Before placement (`make synth-block`, WC) the blocks not yet laid out with
+these constraints leave the following worst slack at their ports:
 
 | build | block | cells | input to flop | flop to output |
 |---|---|---|---|---|
+| coherent | `pg_vit_acs` | 22,808 | -128.0 | 675.5 |
 | coherent | `pg_egress` | 28,260 | 84.7 | 324.9 |
 | coherent | `pg_ingress_write_queue` | 24,032 | 453.7 | 366.0 |
 | coherent | `pg_farrow_reduced` | 28,286 | 503.6 | 675.5 |
 | coherent | `pg_mf_lane_6tap` | 27,777 | 606.6 | 655.2 |
 | coherent | `pg_nco_derotator_2lane` | 24,623 | 531.9 | 657.0 |
-| coherent | `pg_det_lock_stats` | 26,530 | 146.1 | 684.5 |
 | coherent | `pg_lock_monitor_reduced` | 26,550 | 406.3 | 647.6 |
 | coherent | `pg_admission` | 27,155 | 497.9 | 349.7 |
 | coherent | `pg_det_queue` | 19,403 | 479.9 | 377.1 |
@@ -212,27 +214,35 @@ with these constraints leave the following worst slack at their ports:
 | noncoherent | `pg_det_lock_stats` | 15,361 | 530.7 | 684.5 |
 | noncoherent | `pg_lock_monitor_reduced` | 26,643 | 406.5 | 647.6 |
 
-The `pg_det_lock_stats` rows are on the RTL with its inputs registered
-(before it, -380.5 and -339.8 ps from the inputs into its products); the
-others are on the RTL before the input registers of the other blocks, which
-they do not contain. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed
-routing at caps of 4 and then 5 GB, `pg_lock_monitor_reduced` at 7 GB with
-three routing threads, and `pg_admission` needs a utilization of 5 % for its
-17,856 pins, with which it has not been run. Every other block of both
-builds (listed in `syn/syn.mk`) has not been run with these constraints.
-Under the earlier
-constraints, whose port budgets of 30 % of the period on each side did not
-compose and which left the reset untimed, 11 of the 23 coherent blocks
-passed (`pg_apb_channel`, `pg_bmu_project`, `pg_vit_best`, `pg_det_project`,
-`pg_loop_gain`, `pg_scheduler`, `pg_det_queue`, `pg_farrow_reduced`,
-`pg_bmu_reduced`, `pg_lock_monitor_reduced`, `pg_sample_fifo`), `pg_vit_acs`
-missed WC setup by 4.8 ps, and the others did not finish or were not run.
-Blocks of about 20,000 cells take 6 to 8 GB and 45 to 80 minutes with two
-routing threads.
+The `pg_vit_acs` row is on the present RTL, with its start states
+registered in the block. Its worst path runs from the input
+`old_metric_s1`, which the parent selects from its context bank, through the
+start-state select and the branch-metric adder of the first stage, and takes
+more than the half period that its input budget leaves. The other rows are
+on the RTL before the register moves of `pg_loop_gain`, `pg_bmu_project`,
+`pg_det_lock_stats` and `pg_vit_acs`, which none of them contains.
+`pg_apb_channel` and `pg_profile_store_2profile` give their state to the
+read multiplexer in `pg_apb_regs` now, and `pg_apb_channel`, which failed
+WC and BC setup by 505.5 and 256.3 ps on its path from `apb_word` to
+`apb_read_data` before that change, has not been laid out since.
+`pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4
+and then 5 GB, `pg_lock_monitor_reduced` at 7 GB with three routing threads
+and `pg_sample_fifo` at 3 GB, and `pg_admission` needs a utilization of 5 %
+for its 17,856 pins, with which it has not been run. Every other block of
+both builds (listed in `syn/syn.mk`) has not been run with these
+constraints. Under the earlier constraints, whose port budgets of 30 % of
+the period on each side did not compose and which left the reset untimed,
+11 of the 23 coherent blocks passed (`pg_apb_channel`, `pg_bmu_project`,
+`pg_vit_best`, `pg_det_project`, `pg_loop_gain`, `pg_scheduler`,
+`pg_det_queue`, `pg_farrow_reduced`, `pg_bmu_reduced`,
+`pg_lock_monitor_reduced`, `pg_sample_fifo`), `pg_vit_acs` missed WC setup by
+4.8 ps from its start-state input, and the others did not finish or were not
+run. Blocks of about 20,000 cells take 6 to 8 GB and 45 to 80 minutes.
 
-`pg_farrow`, `pg_mf_lane`, `pg_profile_store`, `pg_bmu`, `pg_viterbi`,
-`pg_apb_regs`, `pg_ingress`, `pg_lock_monitor`, `pg_det_lock_stats` and
-`pg_error_detectors` have size parameters for their reduced blocks, whose
+`pg_farrow`, `pg_nco_derotator`, `pg_mf_lane`, `pg_profile_store`, `pg_bmu`,
+`pg_viterbi`, `pg_vit_reference`, `pg_apb_regs`, `pg_admission`,
+`pg_ingress`, `pg_lock_monitor`, `pg_det_lock_stats`, `pg_error_detectors`
+and `pg_loop_filters` have size parameters for their reduced sizes, whose
 defaults are the shipped sizes (see the microarchitecture, Layout sizes, and
 the verification chapter, Layout size parameters). What no block covers, so
 that its layout timing is unchecked: the top-level logic of
@@ -240,8 +250,10 @@ that its layout timing is unchecked: the top-level logic of
 queue entries, most of it its FDD and lock statistics), `pg_loop_filters`
 (38,694 cells at two channels, 15,631 of them in its four gains),
 `pg_front_end` and `pg_mf_bank`, whose sub-units are too large even at their
-smallest sizes for a block of about 30,000 cells. These need a hierarchical
-layout that places the routed sub-blocks as macros.
+smallest sizes for a block of about 35,000 cells. These cell counts are from
+synthesis runs of the units at those parameters that no make target
+repeats. These units need a hierarchical layout that places the routed
+sub-blocks as macros.
 
 ## Release 1.0
 
@@ -262,8 +274,8 @@ Checked against the release rule of the requirements:
 | no known data corruption or hang | met on the known-issues list. Every channel of every test is bit-exact against the bit-true model. A listed lock failure (a late lock or a wait at a timing false point of noncoherent 3RC at 10 dB) keeps the channel running, judged every window and re-seeded by the monitor, and a commit or soft reset restarts it. Samples of a channel whose input stops are held until input resumes |
 | targets measured | detection loss (the BER curve from the bit-true model, which an RTL segment of 143,264 symbols matches word for word), GMSK acquisition, false lock, isolation and the service bound are met. Quaternary acquisition from a quarter of the symbol rate is missed and listed |
 | correctness properties | S-curves of every detector of both builds within 5 % (`make target-scurves`). Path metrics proven not to overflow at 2, 4 and 8 states, and at 16 states as per-state lemmas whose induction over symbols is argued by hand (listed). NCO wrap checked bit-exact in `make unit-front-end`. Service bound proven at four channels |
-| `make pnr` for every block | not met: with the composed port budgets and the timed reset, 3 of 23 coherent and 2 of 8 noncoherent blocks pass, 3 coherent blocks failed on the RTL before their fixes and have not been laid out since, the others have not been run, the top-level logic of four units lies in no block, and the assembled chip is not timed (listed) |
-| synthesized netlist in one top-level test | met unit by unit (`make gate-units`): every unit of the coherent build, and every unit whose RTL differs in the noncoherent build, has passed inside the RTL top at gate level, bit-exact against the bit-true model, the noncoherent `pg_viterbi` and `pg_bmu` runs on the RTL before the floor and loss runs. The full-size netlist has not been simulated, because it does not fit a gate-level simulation beside other work on a machine of 24 GB (listed) |
+| `make pnr` for every block | not met: with the composed port budgets and the timed reset, 6 of 23 coherent and 2 of 8 noncoherent blocks pass, `pg_vit_acs` misses WC setup by 128.0 ps before placement, `pg_apb_channel` has not been laid out since its read path was mended, four blocks stopped on memory, the others have not run, the top-level logic of four units lies in no block, and the assembled chip is not timed (listed) |
+| synthesized netlist in one top-level test | met unit by unit on an earlier RTL (`make gate-units`): every unit of the coherent build, and every unit whose RTL differs in the noncoherent build, has passed inside the RTL top at gate level, bit-exact against the bit-true model. The register moves of the layout sign-off changed the RTL of nearly every unit since, and no unit netlist has been run on it (listed). The full-size netlist has not been simulated, because it does not fit a gate-level simulation beside other work on a machine of 24 GB (listed) |
 | netlist from X in Icarus leaves reset with every control output known | met on the full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes and the detector split), and on the present RTL only on the netlist that Yosys elaborates from the RTL, not on a synthesized netlist of the present RTL or in the noncoherent build. Its compile takes 12.4 GB, so it needs the machine alone |
 | full-size synthesis meets 600 MHz before placement | met in both builds on the RTL before the floor and loss runs. On the present RTL only the changed unit was synthesized (`pg_lock_monitor`, +645.5 ps) |
 | RTL rules of the deliverable | every RTL file is as Verible formats it (`make lint`), and no file holds more than about 600 lines of logic since the lock monitor was split into three files, proven equivalent to the single file by eqy in both builds at 4 and 16 channels (a run whose script is not kept in the tree) |
@@ -271,8 +283,9 @@ Checked against the release rule of the requirements:
 Release 1.0 is therefore not declared. The lines that keep it back are
 the layout of the blocks that have not passed or not run with the composed
 port budgets and of the logic that lies in no block, the timing of the
-assembled chip, and the full-size synthesis and the netlist from X, which
-have not run on the present RTL. Each is listed below.
+assembled chip, and the full-size synthesis, the unit netlists in the RTL
+top and the netlist from X, which have not run on the present RTL. Each is
+listed below.
 
 ## Known issues
 
@@ -291,15 +304,15 @@ each mode and build also runs in the per-landing run, `make quaternary-draws`,
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, (a tuning run of the double-precision model that is not kept as a make target), against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol in the coherent build and 3e-3 in the noncoherent build, figures of an earlier tree that `make signal-tuning-3rc` remeasures (on the present tree coherent 3RC acquires from 1e-2 in 69 of 80 runs at 20 dB and 67 of 80 at 12 dB). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (a tuning run of the double-precision model that is not kept as a make target) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
-| Layout with the composed port budgets and the timed reset passes for five blocks and has not run on the present RTL for the others (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best`, `pg_det_project` and `pg_scheduler` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. Coherent `pg_loop_gain` and `pg_bmu_project` missed WC setup by 137.1 and 128.5 ps from input ports into the first stage of a multiplier, and `pg_apb_channel` by 505.5 ps on its path from input to output. Each is mended in the RTL (the parent's flop moved into the block, and the read multiplexer moved into `pg_apb_regs`), and `pg_det_lock_stats` likewise, but none has been laid out since. The input `error` of `pg_loop_gain` still enters the same partial-product multipliers from a flop of the parent, so that block is expected to fail WC setup from it until the error flops move in as well. `pg_vit_acs` still takes its start states from a flop of `pg_viterbi` into a fan-out of about 130 loads, which missed WC setup by 4.8 ps under the earlier budget of 30 % of the period and is expected to fail by more at half the period; the register that moves into it waits for its formal harnesses to follow. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4 and 5 GB, and `pg_lock_monitor_reduced` at 7 GB with three routing threads; they need about 8 GB with two. The other coherent and noncoherent blocks have not been run with these constraints, because a block of about 20,000 cells takes 45 to 80 minutes and 6 to 8 GB, so only one or two run at a time. Their timing before placement (Layout above) leaves at least 84.7 ps at every port. With the grown channel configuration `pg_scheduler` needs a utilization of 16 % and `pg_admission` 5 % for their pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block, and the logic that now sits in front of a moved flop (the write decision of `pg_apb_regs`, the configuration select of `pg_loop_filters`, the profile lookup of `pg_viterbi`) is timed only by a layout of its unit at reduced size |
+| Layout with the composed port budgets and the timed reset passes for eight of the 31 blocks of the two builds (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best`, `pg_det_project`, `pg_loop_gain`, `pg_bmu_project`, `pg_scheduler` and `pg_det_lock_stats` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. `pg_loop_gain` (-137.1 ps before), `pg_bmu_project` (-128.5 ps) and `pg_det_lock_stats` (-380.5 ps before placement) pass since the flop of the parent that drove their multipliers moved into them. `pg_vit_acs` misses WC setup by 128.0 ps before placement, its best figure with these budgets, on the path from its input `old_metric_s1` through the start-state select and the first adder, which needs more than the half period of its input budget. It passes in the flat netlist, where the parent's context bank and this stage share one period, and would need the bank select registered inside the block or a budget of its own for that port. `pg_apb_channel` missed WC setup by 505.5 ps on its path from input to output before the read multiplexer moved into `pg_apb_regs`, and has not been laid out since. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4 and 5 GB, `pg_lock_monitor_reduced` at 7 GB with three routing threads, and `pg_sample_fifo` at 3 GB; they need about 8 GB with two threads. The other coherent and noncoherent blocks have not been run with these constraints, because a block of about 20,000 cells takes 45 to 80 minutes and 6 to 8 GB, so only one or two run at a time. Their timing before placement (Layout above) leaves at least 84.7 ps at every port. With the grown channel configuration `pg_scheduler` needs a utilization of 16 % and `pg_admission` 5 % for their pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block, and the logic that now sits in front of a moved flop (the write decision of `pg_apb_regs`, the configuration select of `pg_loop_filters`, the profile lookup of `pg_viterbi`) is timed in no layout block, only in a layout of its unit at reduced size where one exists (`pg_apb_regs_reduced`, `pg_viterbi_reduced`, not yet run with these constraints) and before placement in full-size synthesis |
 | Sub-modules that are not layout blocks keep paths from an input port to an output port (`make port-paths` reports none at the ports it checks) | `make port-paths`, part of `make lint`, finds no such path at the ports of `pg_cpm_demod`, of each unit it instantiates and of each layout block in either build. The sub-modules `pg_scheduler_arbiter` (grant from request and priority mask), `pg_lock_rules` (reseed from the window rules) and `pg_sine_table` (magnitude from index) keep such paths. They are timed inside the block or unit that holds them, but would need a register at one side if one were laid out alone |
-| The assembled chip is not timed, so the margins between blocks are budgets, not results | The top level is not laid out. Wire and clock skew between two blocks must stay within 40 ps at setup and 10 ps at hold, and the reset distribution from `pg_reset_sync` must reach each unit's `rst_n` within its input budget of 833 ps. Each block's port delays are taken from the clock at one of its own flops, whose latency `make pnr-report` gives: the late WC latency runs from 116.4 ps (`pg_loop_gain`) to 173.8 ps (`pg_scheduler`) in the coherent build and reaches 183.0 ps in the noncoherent `pg_vit_reference_1end`, a spread of 66.6 ps, so the top-level clock tree must balance the blocks' insertion delays rather than deliver one latency to every block. Early and late arrival at one flop differ by up to 14 ps at WC, more than the hold margin, so an assembly must compare like arrivals. A route of 100 um between blocks with one BUFx2 driver takes about 80 ps by estimate, so long links between units would need a register or the assembled design timed with the routed blocks |
+| The assembled chip is not timed, so the margins between blocks are budgets, not results | The top level is not laid out. Wire and clock skew between two blocks must stay within 40 ps at setup and 10 ps at hold, and the reset distribution from `pg_reset_sync` must reach each unit's `rst_n` within its input budget of 833 ps. Each block's port delays are taken from the clock at one of its own flops, whose latency `make pnr-report` gives: the late WC latency runs from 124.2 ps (`pg_vit_best`) to 185.2 ps (`pg_det_lock_stats`) in the coherent build and from 121.3 ps to 183.0 ps (`pg_vit_reference_1end`) in the noncoherent build, a spread of about 61 ps in each, so the top-level clock tree must balance the blocks' insertion delays rather than deliver one latency to every block. Early and late arrival at one flop differ by up to 14 ps at WC, more than the hold margin, so an assembly must compare like arrivals. A route of 100 um between blocks with one BUFx2 driver takes about 80 ps by estimate, so long links between units would need a register or the assembled design timed with the routed blocks |
 | The error-detector checker sees a context start only as a job 0 of age 0, and two checkers compare 32-bit job numbers | `push_not_repeated` requires every push to be the next job of its channel or a job 0 of age 0, so a job 0 pushed twice within one context is not caught. Catching it needs the context-start strobe at the unit. The filter-bank and Viterbi checkers compare job numbers where the RTL uses the saturating age, so they would fire on legal input after 2^32 jobs of one channel (about 229 s of one channel at 600 MHz), which no simulation reaches |
 | Noncoherent 2RC holds only about 17 ppm of sample-rate offset in tracking, by the formula of the datapath chapter (Loop settings), not measured | Its timing threshold is 0.0043 symbol against 0.1 for the other modes, so with a first-order tracking timing loop at B T_s = 1e-3 its mean timing error reaches the threshold at about 17 ppm, beyond which a channel reports losses and locks every few windows while its decisions stay right |
 | Full-size synthesis has not run on the present RTL (`make synth`, `make synth BUILD=noncoherent`) | Both builds met 600 MHz before placement on the RTL before the floor and loss runs (+280.5 ps and +256.6 ps). Since then the lock monitor and the channel configuration grew, and only the lock monitor was synthesized again (49,246 cells, +645.5 ps). The runs take 3.0 to 5.1 GB and 34 to 48 minutes, and the memory went to layout blocks instead |
 | The netlist from X has not run on the present RTL or in the noncoherent build (`make gate-x`) | It passed on the full-size coherent netlist of an earlier RTL (1,179,026 cells), before the control fixes, the detector split and the release flop that now drives TREADY and gates TVALID and PREADY, outputs that the check watches. On the present RTL it passes on the netlist that Yosys elaborates from the RTL, with TREADY first high two cycles after release. Its Icarus compile takes 12.4 GB, so it needs the machine without a layout beside it |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
-| Some unit-netlist runs inside the RTL top are on the RTL before the floor and loss runs (`make gate-units`) | The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are on the RTL before the floor and loss runs, with both fields 0. Every coherent run and the other noncoherent runs are on the RTL with them. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Each run must fit the 3 GB cap that `make gate-units` sets (`GATE_UNIT_CAP`) |
+| The unit-netlist runs inside the RTL top are on an earlier RTL (`make gate-units`) | The runs of the units that the register moves of the layout sign-off changed predate those moves, which touched `pg_ingress`, `pg_sample_fifo`, `pg_front_end`, `pg_scheduler`, `pg_egress`, `pg_bmu`, `pg_viterbi`, `pg_error_detectors`, `pg_loop_filters`, `pg_apb_regs`, `pg_reset_sync` and the top. Those changes keep every cycle at the unit ports, as the unit benches and top-level tests show bit-exact against the bit-true model in both builds, but no netlist of their present RTL has been simulated. The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are older still, on the RTL before the floor and loss runs, with both fields 0. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Each run must fit the 3 GB cap that `make gate-units` sets (`GATE_UNIT_CAP`) |
 | For GMSK the noncoherent TED and the monitor TED cross zero at a delay of about -0.05 symbol (`make target-scurves`) | The coherent TED crosses at zero. The bit-true and double-precision models agree, so this is the specified detector, and a noncoherent channel tracks about 0.05 symbol from the coherent timing point. Its cost is inside the noncoherent BER figures above |
 | A channel whose input stops keeps up to 19 samples unprocessed | A job waits for 13 samples in the macro, so up to 19 samples (12 in the macro and 7 in the staging word) can be left. They are processed when input resumes, and a soft reset or the enabling of a disabled channel discards them |
 | The size parameters of the layout blocks are proven to leave the shipped build unchanged except in four units (verification chapter, Layout size parameters) | The noncoherent `pg_bmu` proof was undecided after 20 minutes, the noncoherent `pg_viterbi` proof ran out of its 2 GB cap with 24,042 of 26,314 points proven and none failed, the noncoherent `pg_apb_regs` was not checked, and `pg_profile_store` was checked by random writes and reads only. Every unit bench and top-level test runs at the shipped sizes, bit-exact against the bit-true model in both builds |
