@@ -16,6 +16,13 @@ set sta_recovery_removal_checks_enabled 0
 set block [ord::get_db_block]
 set reset_nets {}
 set reset_sources [get_cells -quiet -hierarchical {*rst_sync_n*}]
+set port_release [get_cells -quiet -hierarchical {*reset_port_ready*}]
+if {[llength [get_cells -quiet -hierarchical {*reset_meta_n*}]] > 0
+    && ([llength $reset_sources] == 0 || [llength $port_release] == 0)} {
+  puts stderr "report_timing.tcl: the release flops of the reset synchronizer were merged,\
+    which puts the handshake outputs on the reset tree"
+  exit 1
+}
 if {[llength $reset_sources] > 0} {
   set reset_nets [get_nets -of_objects [get_pins -of_objects $reset_sources -filter "direction == output"]]
   set reset_origin "the [llength $reset_sources] reset synchronizer flop(s)"
