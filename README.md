@@ -110,7 +110,7 @@ been measured, and checks that fail, are listed under known issues.
 | per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 17 min 48 s of wall time and 113 min of CPU time on the present tree, with two small proof jobs on the machine beside it (10 min 27 s and 77 min on an idle machine on the tree before), with the top-level harnesses built from a compiler profile; 1,452,019 checks passed, 0 failed, and no listed failure | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.70 % of lines, 97.98 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
-| full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | coherent build, on the RTL before the floor and loss runs and the size parameters of `pg_viterbi`, `pg_apb_regs`, `pg_error_detectors`, `pg_ingress` and `pg_lock_monitor`, whose defaults are proven unchanged: 1,187,891 cells, 159,330.2 um2 including 15 macros (8,629.0 um2), WNS +280.5 ps and no violating endpoint, the worst at the Booth products of a filter lane; 34 min and 3.0 GB for Yosys, 2 min and 4.5 GB to load the netlist and time it. Noncoherent build on the RTL before the floor and loss runs: 1,347,368 cells, 180,389.1 um2 including 19 macros (9,565.4 um2), WNS +256.6 ps and no violating endpoint, the worst in a filter lane's adder tree; 48 min and 5.1 GB. With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
+| full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | present RTL with the two reset release flops merged by synthesis (mended since, not yet synthesized at full size): coherent build 1,224,351 cells, 162,585.1 um2 including 15 macros (8,629.0 um2), noncoherent build 1,396,941 cells, 185,323.7 um2 including 19 macros (9,565.4 um2). In both builds `apb_pready`, `m_axis_tvalid` and `s_axis_tready` fail by up to 37,982.8 ps (noncoherent 38,039.4 ps), because the merged flop puts them on the unbuffered reset net. With that net's arcs disabled as for the reset net, both builds leave +104.1 ps and no violating endpoint, the worst from the input `apb_pwdata` into a counter of the register file. 41 and 49 min, 4.7 and 5.3 GB. On the RTL before the floor and loss runs both builds met 600 MHz (+280.5 ps and +256.6 ps). With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
 | layout with composed port budgets and the reset timed | eight blocks pass at both corners with every net routed, no DRC violation and recovery and removal met: coherent `pg_vit_best`, `pg_det_project`, `pg_loop_gain`, `pg_bmu_project`, `pg_scheduler` and `pg_det_lock_stats`, noncoherent `pg_vit_best` and `pg_vit_reference_1end`; the other blocks have not passed with these constraints (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes, the detector split and the release flop of the handshake outputs): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
@@ -277,15 +277,16 @@ Checked against the release rule of the requirements:
 | `make pnr` for every block | not met: with the composed port budgets and the timed reset, 6 of 23 coherent and 2 of 8 noncoherent blocks pass, `pg_vit_acs` misses WC setup by 128.0 ps before placement, `pg_apb_channel` has not been laid out since its read path was mended, four blocks stopped on memory, the others have not run, the top-level logic of four units lies in no block, and the assembled chip is not timed (listed) |
 | synthesized netlist in one top-level test | met unit by unit on an earlier RTL (`make gate-units`): every unit of the coherent build, and every unit whose RTL differs in the noncoherent build, has passed inside the RTL top at gate level, bit-exact against the bit-true model. The register moves of the layout sign-off changed the RTL of nearly every unit since, and no unit netlist has been run on it (listed). The full-size netlist has not been simulated, because it does not fit a gate-level simulation beside other work on a machine of 24 GB (listed) |
 | netlist from X in Icarus leaves reset with every control output known | met on the full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes and the detector split), and on the present RTL only on the netlist that Yosys elaborates from the RTL, not on a synthesized netlist of the present RTL or in the noncoherent build. Its compile takes 12.4 GB, so it needs the machine alone |
-| full-size synthesis meets 600 MHz before placement | met in both builds on the RTL before the floor and loss runs. On the present RTL only the changed unit was synthesized (`pg_lock_monitor`, +645.5 ps) |
+| full-size synthesis meets 600 MHz before placement | not met on the present RTL: both builds leave +104.1 ps at every endpoint except the three handshake outputs, which synthesis had put on the reset net by merging the two release flops. The mend of the synthesis script has not been run at full size (listed) |
 | RTL rules of the deliverable | every RTL file is as Verible formats it (`make lint`), and no file holds more than about 600 lines of logic since the lock monitor was split into three files, proven equivalent to the single file by eqy in both builds at 4 and 16 channels (a run whose script is not kept in the tree) |
 
 Release 1.0 is therefore not declared. The lines that keep it back are
 the layout of the blocks that have not passed or not run with the composed
 port budgets and of the logic that lies in no block, the timing of the
-assembled chip, and the full-size synthesis, the unit netlists in the RTL
-top and the netlist from X, which have not run on the present RTL. Each is
-listed below.
+assembled chip, the full-size synthesis, whose handshake outputs failed on
+the present RTL and whose mend has not been run at full size, and the unit
+netlists in the RTL top and the netlist from X, which have not run on the
+present RTL. Each is listed below.
 
 ## Known issues
 
@@ -309,7 +310,7 @@ each mode and build also runs in the per-landing run, `make quaternary-draws`,
 | The assembled chip is not timed, so the margins between blocks are budgets, not results | The top level is not laid out. Wire and clock skew between two blocks must stay within 40 ps at setup and 10 ps at hold, and the reset distribution from `pg_reset_sync` must reach each unit's `rst_n` within its input budget of 833 ps. Each block's port delays are taken from the clock at one of its own flops, whose latency `make pnr-report` gives: the late WC latency runs from 124.2 ps (`pg_vit_best`) to 185.2 ps (`pg_det_lock_stats`) in the coherent build and from 121.3 ps to 183.0 ps (`pg_vit_reference_1end`) in the noncoherent build, a spread of about 61 ps in each, so the top-level clock tree must balance the blocks' insertion delays rather than deliver one latency to every block. Early and late arrival at one flop differ by up to 14 ps at WC, more than the hold margin, so an assembly must compare like arrivals. A route of 100 um between blocks with one BUFx2 driver takes about 80 ps by estimate, so long links between units would need a register or the assembled design timed with the routed blocks |
 | The error-detector checker sees a context start only as a job 0 of age 0, and two checkers compare 32-bit job numbers | `push_not_repeated` requires every push to be the next job of its channel or a job 0 of age 0, so a job 0 pushed twice within one context is not caught. Catching it needs the context-start strobe at the unit. The filter-bank and Viterbi checkers compare job numbers where the RTL uses the saturating age, so they would fire on legal input after 2^32 jobs of one channel (about 229 s of one channel at 600 MHz), which no simulation reaches |
 | Noncoherent 2RC holds only about 17 ppm of sample-rate offset in tracking, by the formula of the datapath chapter (Loop settings), not measured | Its timing threshold is 0.0043 symbol against 0.1 for the other modes, so with a first-order tracking timing loop at B T_s = 1e-3 its mean timing error reaches the threshold at about 17 ppm, beyond which a channel reports losses and locks every few windows while its decisions stay right |
-| Full-size synthesis has not run on the present RTL (`make synth`, `make synth BUILD=noncoherent`) | Both builds met 600 MHz before placement on the RTL before the floor and loss runs (+280.5 ps and +256.6 ps). Since then the lock monitor and the channel configuration grew, and only the lock monitor was synthesized again (49,246 cells, +645.5 ps). The runs take 3.0 to 5.1 GB and 34 to 48 minutes, and the memory went to layout blocks instead |
+| Full-size synthesis of the present RTL fails at the three handshake outputs, and its mend has not been synthesized at full size (`make synth`, `make synth BUILD=noncoherent`) | The keep attribute that holds the handshake release flop apart from the reset release flop matched no module, because read_slang names each module after its instance path, and was set after the first opt pass, which had already merged the two. `apb_pready`, `m_axis_tvalid` and `s_axis_tready` then hang on the unbuffered reset net before placement and fail by about 38 ns. The synthesis script now sets the attribute first and by a wildcard, which keeps the two flops apart in a test of the synchronizer alone, and the timing script fails a netlist whose release flops are merged, but the full-size runs (41 and 49 minutes, 4.7 and 5.3 GB) have not been repeated. Every other endpoint leaves +104.1 ps in both builds |
 | The netlist from X has not run on the present RTL or in the noncoherent build (`make gate-x`) | It passed on the full-size coherent netlist of an earlier RTL (1,179,026 cells), before the control fixes, the detector split and the release flop that now drives TREADY and gates TVALID and PREADY, outputs that the check watches. On the present RTL it passes on the netlist that Yosys elaborates from the RTL, with TREADY first high two cycles after release. Its Icarus compile takes 12.4 GB, so it needs the machine without a layout beside it |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
 | The unit-netlist runs inside the RTL top are on an earlier RTL (`make gate-units`) | The runs of the units that the register moves of the layout sign-off changed predate those moves, which touched `pg_ingress`, `pg_sample_fifo`, `pg_front_end`, `pg_scheduler`, `pg_egress`, `pg_bmu`, `pg_viterbi`, `pg_error_detectors`, `pg_loop_filters`, `pg_apb_regs`, `pg_reset_sync` and the top. Those changes keep every cycle at the unit ports, as the unit benches and top-level tests show bit-exact against the bit-true model in both builds, but no netlist of their present RTL has been simulated. The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are older still, on the RTL before the floor and loss runs, with both fields 0. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Each run must fit the 3 GB cap that `make gate-units` sets (`GATE_UNIT_CAP`) |
