@@ -313,7 +313,7 @@ each mode and build also runs in the per-landing run, `make quaternary-draws`,
 | Full-size synthesis of the present RTL fails at the three handshake outputs, and its mend has not been synthesized at full size (`make synth`, `make synth BUILD=noncoherent`) | The keep attribute that holds the handshake release flop apart from the reset release flop matched no module, because read_slang names each module after its instance path, and was set after the first opt pass, which had already merged the two. `apb_pready`, `m_axis_tvalid` and `s_axis_tready` then hang on the unbuffered reset net before placement and fail by about 38 ns. The synthesis script now sets the attribute first and by a wildcard, which keeps the two flops apart in a test of the synchronizer alone, and the timing script fails a netlist whose release flops are merged, but the full-size runs (41 and 49 minutes, 4.7 and 5.3 GB) have not been repeated. Every other endpoint leaves +104.1 ps in both builds |
 | The netlist from X has not run on the present RTL or in the noncoherent build (`make gate-x`) | It passed on the full-size coherent netlist of an earlier RTL (1,179,026 cells), before the control fixes, the detector split and the release flop that now drives TREADY and gates TVALID and PREADY, outputs that the check watches. On the present RTL it passes on the netlist that Yosys elaborates from the RTL, with TREADY first high two cycles after release. Its Icarus compile takes 12.4 GB, so it needs the machine without a layout beside it |
 | The bit-exact gate-level run has not been run on the full-size netlist (`make gate-sim-verilator`, `make gate-sim`) | In Icarus the compile takes 12.4 GB and the run about one cycle a second, so the run of about 9,100 cycles did not finish. In Verilator the translation grows by about 10 kB a cell in the unit netlists, which puts the full-size netlist at 12 to 21 GB and 15 to 30 minutes before a compile of about 20 minutes, so it was not attempted, because it would not fit beside other work on a machine of 24 GB. It passes on the top with two units at gate level and passed before in Icarus with seven of ten units at gate level. The top has no reduced size to run instead, because its channel count is a package constant |
-| The unit-netlist runs inside the RTL top are on an earlier RTL (`make gate-units`) | The runs of the units that the register moves of the layout sign-off changed predate those moves, which touched `pg_ingress`, `pg_sample_fifo`, `pg_front_end`, `pg_scheduler`, `pg_egress`, `pg_bmu`, `pg_viterbi`, `pg_error_detectors`, `pg_loop_filters`, `pg_apb_regs`, `pg_reset_sync` and the top. Those changes keep every cycle at the unit ports, as the unit benches and top-level tests show bit-exact against the bit-true model in both builds, but no netlist of their present RTL has been simulated. The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are older still, on the RTL before the floor and loss runs, with both fields 0. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Each run must fit the 3 GB cap that `make gate-units` sets (`GATE_UNIT_CAP`) |
+| The unit-netlist runs inside the RTL top are on an earlier RTL (`make gate-units`) | The runs of the units that the register moves of the layout sign-off changed predate those moves, which touched `pg_ingress`, `pg_sample_fifo`, `pg_front_end`, `pg_scheduler`, `pg_egress`, `pg_bmu`, `pg_viterbi`, `pg_error_detectors`, `pg_loop_filters`, `pg_apb_regs`, `pg_reset_sync` and the top. Those changes keep every cycle at the unit ports, as the unit benches and top-level tests show bit-exact against the bit-true model in both builds (for the moves into `pg_loop_gain` and `pg_vit_acs` also a Yosys equivalence proof of `pg_loop_filters` and `pg_viterbi` at full size in both builds, every point proven, a run not kept in the tree), but no netlist of their present RTL has been simulated. The noncoherent `pg_viterbi` (its phase reference as RTL) and `pg_bmu` runs are older still, on the RTL before the floor and loss runs, with both fields 0. The loop-filter rows ran before the lock monitor was split into three files, which eqy proved equivalent. Each run must fit the 3 GB cap that `make gate-units` sets (`GATE_UNIT_CAP`) |
 | For GMSK the noncoherent TED and the monitor TED cross zero at a delay of about -0.05 symbol (`make target-scurves`) | The coherent TED crosses at zero. The bit-true and double-precision models agree, so this is the specified detector, and a noncoherent channel tracks about 0.05 symbol from the coherent timing point. Its cost is inside the noncoherent BER figures above |
 | A channel whose input stops keeps up to 19 samples unprocessed | A job waits for 13 samples in the macro, so up to 19 samples (12 in the macro and 7 in the staging word) can be left. They are processed when input resumes, and a soft reset or the enabling of a disabled channel discards them |
 | The size parameters of the layout blocks are proven to leave the shipped build unchanged except in four units (verification chapter, Layout size parameters) | The noncoherent `pg_bmu` proof was undecided after 20 minutes, the noncoherent `pg_viterbi` proof ran out of its 2 GB cap with 24,042 of 26,314 points proven and none failed, the noncoherent `pg_apb_regs` was not checked, and `pg_profile_store` was checked by random writes and reads only. Every unit bench and top-level test runs at the shipped sizes, bit-exact against the bit-true model in both builds |
