@@ -111,7 +111,7 @@ been measured, and checks that fail, are listed under known issues.
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.70 % of lines, 97.98 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | present RTL with the two reset release flops merged by synthesis (mended since, not yet synthesized at full size): coherent build 1,224,351 cells, 162,585.1 um2 including 15 macros (8,629.0 um2), noncoherent build 1,396,941 cells, 185,323.7 um2 including 19 macros (9,565.4 um2). In both builds `apb_pready`, `m_axis_tvalid` and `s_axis_tready` fail by up to 37,982.8 ps (noncoherent 38,039.4 ps), because the merged flop puts them on the unbuffered reset net. With that net's arcs disabled as for the reset net, both builds leave +104.1 ps and no violating endpoint, the worst from the input `apb_pwdata` into a counter of the register file. 41 and 49 min, 4.7 and 5.3 GB. On the RTL before the floor and loss runs both builds met 600 MHz (+280.5 ps and +256.6 ps). With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
-| layout with composed port budgets and the reset timed | eight blocks pass at both corners with every net routed, no DRC violation and recovery and removal met: coherent `pg_vit_best`, `pg_det_project`, `pg_loop_gain`, `pg_bmu_project`, `pg_scheduler` and `pg_det_lock_stats`, noncoherent `pg_vit_best` and `pg_vit_reference_1end`; the other blocks have not passed with these constraints (see Layout below and known issues) | `make pnr`, `make pnr-report` |
+| layout with composed port budgets and the reset timed | nine blocks pass at both corners with every net routed, no DRC violation and recovery and removal met: coherent `pg_vit_best`, `pg_det_project`, `pg_loop_gain`, `pg_bmu_project`, `pg_apb_channel`, `pg_scheduler` and `pg_det_lock_stats`, noncoherent `pg_vit_best` and `pg_vit_reference_1end`; the other blocks have not passed with these constraints (see Layout below and known issues) | `make pnr`, `make pnr-report` |
 | netlist from X in Icarus | full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes, the detector split and the release flop of the handshake outputs): every control output known for 2,000 cycles after reset, TREADY high two cycles after release; 1,771 s and 4.5 GB | `make gate-x` |
 | netlist bit-exact run | Verilator with functional cell models from the ASAP7 liberty, every flop, latch and RAM word from a random start: 3 of 3 beats equal to the bit-true model on the RTL elaborated by Yosys and on the top with `pg_scheduler` and `pg_egress` at gate level (44,069 cells), 225 s to translate with 3.2 GB, 492 s to compile, 92 s to run. Icarus: the same run on the RTL elaborated by Yosys, 3 of 3. Not run on the full-size netlist (see known issues) | `make gate-sim-verilator`, `make gate-sim` |
 | unit netlists inside the RTL top, bit-exact | Verilator with the functional cell models, every flop, latch and RAM word from a random start, GMSK and quaternary 2RC channels through acquisition into tracking, every output word, the lock state and the lock counters equal to the bit-true model: at gate level in passing runs are, in the coherent build, `pg_scheduler` with `pg_egress`, `pg_ingress`, `pg_viterbi` with `pg_bmu`, `pg_front_end`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor`, `pg_apb_regs` (its channel blocks as RTL), `pg_apb_channel` (all sixteen), `pg_mf_lane` (all three) and `pg_mf_bank` (its lanes as RTL), so every unit of the coherent build, and in the noncoherent build `pg_viterbi` (its phase reference as RTL), the phase reference `pg_vit_reference` alone, `pg_bmu`, `pg_error_detectors`, `pg_loop_filters` with `pg_lock_monitor` and `pg_apb_regs` (its channel blocks, the same RTL in both builds, as RTL), so every unit whose RTL differs between the builds; 44,069 to 144,035 cells a run (see the verification chapter, Unit netlists in the RTL top) | `make gate-units` |
@@ -186,6 +186,7 @@ fail with its own note.
 | coherent | `pg_det_project` | one of ten in `pg_error_detectors` | 4,487 | 0 | 142.4, 50.3 | 587.5, 27.9 | no asynchronous pin | pass (10 min, 2.0 GB) |
 | coherent | `pg_loop_gain` | one of four in `pg_loop_filters` | 4,146 | 0 | 325.0, 55.3 | 601.4, 30.1 | no asynchronous pin | pass (11 min, 1.9 GB) |
 | coherent | `pg_bmu_project` | one of four in `pg_bmu` | 6,484 | 0 | 353.8, 52.1 | 560.0, 26.6 | no asynchronous pin | pass (11 min, 2.4 GB) |
+| coherent | `pg_apb_channel` | one of sixteen in `pg_apb_regs` | 9,312 | 0 | 141.5, 40.6 | 475.3, 20.6 | 358.9, 33.5; 568.5, 19.0 | pass (14 min, 2.9 GB) |
 | coherent | `pg_scheduler` | whole | 17,642 | 0 | 81.8, 17.3 | 471.8, 10.6 | 370.4, 24.7; 582.4, 17.0 | pass at a utilization of 16 % for its 9,341 pins (81 min, 7.8 GB) |
 | coherent | `pg_det_lock_stats` | at two of its four projections, in `pg_error_detectors` | 25,189 | 0 | 83.5, 45.6 | 468.5, 25.1 | no asynchronous pin | pass (52 min, 7.7 GB) |
 | noncoherent | `pg_vit_best` | whole, in `pg_viterbi`, at its noncoherent payload | 2,057 | 0 | 79.1, 44.7 | 436.3, 25.6 | 700.1, 40.9; 747.6, 21.7 | pass (5 min, 1.6 GB) |
@@ -221,10 +222,9 @@ start-state select and the branch-metric adder of the first stage, and takes
 more than the half period that its input budget leaves. The other rows are
 on the RTL before the register moves of `pg_loop_gain`, `pg_bmu_project`,
 `pg_det_lock_stats` and `pg_vit_acs`, which none of them contains.
-`pg_apb_channel` and `pg_profile_store_2profile` give their state to the
-read multiplexer in `pg_apb_regs` now, and `pg_apb_channel`, which failed
-WC and BC setup by 505.5 and 256.3 ps on its path from `apb_word` to
-`apb_read_data` before that change, has not been laid out since.
+`pg_apb_channel` passes since its read multiplexer moved into
+`pg_apb_regs` (before, -505.5 and -256.3 ps at WC and BC from `apb_word` to
+`apb_read_data`).
 `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4
 and then 5 GB, `pg_lock_monitor_reduced` at 7 GB with three routing threads
 and `pg_sample_fifo` at 3 GB, and `pg_admission` needs a utilization of 5 %
@@ -274,7 +274,7 @@ Checked against the release rule of the requirements:
 | no known data corruption or hang | met on the known-issues list. Every channel of every test is bit-exact against the bit-true model. A listed lock failure (a late lock or a wait at a timing false point of noncoherent 3RC at 10 dB) keeps the channel running, judged every window and re-seeded by the monitor, and a commit or soft reset restarts it. Samples of a channel whose input stops are held until input resumes |
 | targets measured | detection loss (the BER curve from the bit-true model, which an RTL segment of 143,264 symbols matches word for word), GMSK acquisition, false lock, isolation and the service bound are met. Quaternary acquisition from a quarter of the symbol rate is missed and listed |
 | correctness properties | S-curves of every detector of both builds within 5 % (`make target-scurves`). Path metrics proven not to overflow at 2, 4 and 8 states, and at 16 states as per-state lemmas whose induction over symbols is argued by hand (listed). NCO wrap checked bit-exact in `make unit-front-end`. Service bound proven at four channels |
-| `make pnr` for every block | not met: with the composed port budgets and the timed reset, 6 of 23 coherent and 2 of 8 noncoherent blocks pass, `pg_vit_acs` misses WC setup by 128.0 ps before placement, `pg_apb_channel` has not been laid out since its read path was mended, four blocks stopped on memory, the others have not run, the top-level logic of four units lies in no block, and the assembled chip is not timed (listed) |
+| `make pnr` for every block | not met: with the composed port budgets and the timed reset, 7 of 23 coherent and 2 of 8 noncoherent blocks pass, `pg_vit_acs` misses WC setup by 128.0 ps before placement, four blocks stopped on memory, the others have not run, the top-level logic of four units lies in no block, and the assembled chip is not timed (listed) |
 | synthesized netlist in one top-level test | met unit by unit on an earlier RTL (`make gate-units`): every unit of the coherent build, and every unit whose RTL differs in the noncoherent build, has passed inside the RTL top at gate level, bit-exact against the bit-true model. The register moves of the layout sign-off changed the RTL of nearly every unit since, and no unit netlist has been run on it (listed). The full-size netlist has not been simulated, because it does not fit a gate-level simulation beside other work on a machine of 24 GB (listed) |
 | netlist from X in Icarus leaves reset with every control output known | met on the full-size coherent netlist of an earlier RTL (1,179,026 cells, before the control fixes and the detector split), and on the present RTL only on the netlist that Yosys elaborates from the RTL, not on a synthesized netlist of the present RTL or in the noncoherent build. Its compile takes 12.4 GB, so it needs the machine alone |
 | full-size synthesis meets 600 MHz before placement | not met on the present RTL: both builds leave +104.1 ps at every endpoint except the three handshake outputs, which synthesis had put on the reset net by merging the two release flops. The mend of the synthesis script has not been run at full size (listed) |
@@ -305,7 +305,7 @@ each mode and build also runs in the per-landing run, `make quaternary-draws`,
 | Quaternary acquisition from a quarter of the symbol rate misses the 38 of 40 of the acquisition target in every quaternary mode and build (`make target-acquisition-quaternary`, Es/N0 12 dB, seeds 4001 to 4040) | RTL: coherent 2RC 28 of 40 (lock events of 36 runs by job 6,000 at a median of 2,569 and a 90th percentile of 4,616), noncoherent 2RC 0 of 40 (16 runs lock at job 5,385), 3RC 0 of 40 in both builds. The 3RC FDD's pattern noise leaves the word 0.016 cycles per symbol rms from the offset after a five-thousand-symbol gain schedule, (a tuning run of the double-precision model that is not kept as a make target), against a phase-loop pull-in of a few thousandths, so 3RC keeps its FDD at 2e-5 and acquires only from offsets up to about 1e-2 cycles per symbol in the coherent build and 3e-3 in the noncoherent build, figures of an earlier tree that `make signal-tuning-3rc` remeasures (on the present tree coherent 3RC acquires from 1e-2 in 69 of 80 runs at 20 dB and 67 of 80 at 12 dB). The earliest lock of noncoherent 2RC is `3 W + 9` = 5,385 jobs, and a shorter window breaks the hold check. The tuning runs and their figures are in the datapath specification, and the 4,000 symbols stay |
 | A first-order tracking phase loop costs about 0.5 dB at BER 1e-4 against a second-order one (a tuning run of the double-precision model that is not kept as a make target) | It keeps adding the integrator learned during acquisition, and the held FDD word leaves a small residual that a first-order loop turns into a static phase error. The loop files select the second-order loop |
 | Metric spread at 16 states is proved as per-state lemmas whose composition over symbols is argued by hand (`make formal-viterbi-16`) | The step lemmas (one ACS ending state, any start states, full width) and the best-state lemmas pass at 16 states for tables that merge in one to four symbols. The induction over symbols that joins them, and the claim that the four ending states of a cycle share only the branch enables, are not checked by a tool. Exact selection at full width is proved only on two states, and the per-landing proofs stay at 2, 4 and 8 states with 6-bit metrics |
-| Layout with the composed port budgets and the timed reset passes for eight of the 31 blocks of the two builds (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best`, `pg_det_project`, `pg_loop_gain`, `pg_bmu_project`, `pg_scheduler` and `pg_det_lock_stats` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. `pg_loop_gain` (-137.1 ps before), `pg_bmu_project` (-128.5 ps) and `pg_det_lock_stats` (-380.5 ps before placement) pass since the flop of the parent that drove their multipliers moved into them. `pg_vit_acs` misses WC setup by 128.0 ps before placement, its best figure with these budgets, on the path from its input `old_metric_s1` through the start-state select and the first adder, which needs more than the half period of its input budget. It passes in the flat netlist, where the parent's context bank and this stage share one period, and would need the bank select registered inside the block or a budget of its own for that port. `pg_apb_channel` missed WC setup by 505.5 ps on its path from input to output before the read multiplexer moved into `pg_apb_regs`, and has not been laid out since. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4 and 5 GB, `pg_lock_monitor_reduced` at 7 GB with three routing threads, and `pg_sample_fifo` at 3 GB; they need about 8 GB with two threads. The other coherent and noncoherent blocks have not been run with these constraints, because a block of about 20,000 cells takes 45 to 80 minutes and 6 to 8 GB, so only one or two run at a time. Their timing before placement (Layout above) leaves at least 84.7 ps at every port. With the grown channel configuration `pg_scheduler` needs a utilization of 16 % and `pg_admission` 5 % for their pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block, and the logic that now sits in front of a moved flop (the write decision of `pg_apb_regs`, the configuration select of `pg_loop_filters`, the profile lookup of `pg_viterbi`) is timed in no layout block, only in a layout of its unit at reduced size where one exists (`pg_apb_regs_reduced`, `pg_viterbi_reduced`, not yet run with these constraints) and before placement in full-size synthesis |
+| Layout with the composed port budgets and the timed reset passes for nine of the 31 blocks of the two builds (`make pnr-report`, `make pnr-report BUILD=noncoherent`) | Coherent `pg_vit_best`, `pg_det_project`, `pg_loop_gain`, `pg_bmu_project`, `pg_apb_channel`, `pg_scheduler` and `pg_det_lock_stats` and noncoherent `pg_vit_best` and `pg_vit_reference_1end` pass. `pg_loop_gain` (-137.1 ps before), `pg_bmu_project` (-128.5 ps) and `pg_det_lock_stats` (-380.5 ps before placement) pass since the flop of the parent that drove their multipliers moved into them. `pg_vit_acs` misses WC setup by 128.0 ps before placement, its best figure with these budgets, on the path from its input `old_metric_s1` through the start-state select and the first adder, which needs more than the half period of its input budget. It passes in the flat netlist, where the parent's context bank and this stage share one period, and would need the bank select registered inside the block or a budget of its own for that port. `pg_apb_channel` (-505.5 ps from input to output) passes since its read multiplexer moved into `pg_apb_regs`. `pg_det_queue` and `pg_mf_line_ram` stopped in detailed routing at caps of 4 and 5 GB, `pg_lock_monitor_reduced` at 7 GB with three routing threads, and `pg_sample_fifo` at 3 GB; they need about 8 GB with two threads. The other coherent and noncoherent blocks have not been run with these constraints, because a block of about 20,000 cells takes 45 to 80 minutes and 6 to 8 GB, so only one or two run at a time. Their timing before placement (Layout above) leaves at least 84.7 ps at every port. With the grown channel configuration `pg_scheduler` needs a utilization of 16 % and `pg_admission` 5 % for their pins. The top-level logic of `pg_error_detectors`, `pg_loop_filters`, `pg_front_end` and `pg_mf_bank` lies in no block, and the logic that now sits in front of a moved flop (the write decision of `pg_apb_regs`, the configuration select of `pg_loop_filters`, the profile lookup of `pg_viterbi`) is timed in no layout block, only in a layout of its unit at reduced size where one exists (`pg_apb_regs_reduced`, `pg_viterbi_reduced`, not yet run with these constraints) and before placement in full-size synthesis |
 | Sub-modules that are not layout blocks keep paths from an input port to an output port (`make port-paths` reports none at the ports it checks) | `make port-paths`, part of `make lint`, finds no such path at the ports of `pg_cpm_demod`, of each unit it instantiates and of each layout block in either build. The sub-modules `pg_scheduler_arbiter` (grant from request and priority mask), `pg_lock_rules` (reseed from the window rules) and `pg_sine_table` (magnitude from index) keep such paths. They are timed inside the block or unit that holds them, but would need a register at one side if one were laid out alone |
 | The assembled chip is not timed, so the margins between blocks are budgets, not results | The top level is not laid out. Wire and clock skew between two blocks must stay within 40 ps at setup and 10 ps at hold, and the reset distribution from `pg_reset_sync` must reach each unit's `rst_n` within its input budget of 833 ps. Each block's port delays are taken from the clock at one of its own flops, whose latency `make pnr-report` gives: the late WC latency runs from 124.2 ps (`pg_vit_best`) to 185.2 ps (`pg_det_lock_stats`) in the coherent build and from 121.3 ps to 183.0 ps (`pg_vit_reference_1end`) in the noncoherent build, a spread of about 61 ps in each, so the top-level clock tree must balance the blocks' insertion delays rather than deliver one latency to every block. Early and late arrival at one flop differ by up to 14 ps at WC, more than the hold margin, so an assembly must compare like arrivals. A route of 100 um between blocks with one BUFx2 driver takes about 80 ps by estimate, so long links between units would need a register or the assembled design timed with the routed blocks |
 | The error-detector checker sees a context start only as a job 0 of age 0, and two checkers compare 32-bit job numbers | `push_not_repeated` requires every push to be the next job of its channel or a job 0 of age 0, so a job 0 pushed twice within one context is not caught. Catching it needs the context-start strobe at the unit. The filter-bank and Viterbi checkers compare job numbers where the RTL uses the saturating age, so they would fire on legal input after 2^32 jobs of one channel (about 229 s of one channel at 600 MHz), which no simulation reaches |
