@@ -107,7 +107,7 @@ been measured, and checks that fail, are listed under known issues.
 | path-metric spread | proved by induction, one lemma per task, on every two- and four-state table with two or four branches that merges within two or four symbols and every eight-state table with two branches that merges within three, with 6-bit metrics and branch metrics free within +-3; cover tasks reach the bound; exact selection at full width by BMC at depth 5 on two states | `make formal` (`formal-viterbi`) |
 | path-metric spread at 16 states and full width, outside the per-landing run | per-state step lemmas (one ending state, any start states, 16 states, 4 branches, branch metrics within +-3276) by induction at depth 5 and best-state lemmas on 16 free metrics, for every table that merges in exactly 1 to 4 symbols: spread bound 2 x 3276 x K, every bound reached by a cover; 26 tasks, 389 s of CPU time in all, longest 73 s. The induction over symbols that joins the lemmas is argued in the proof file, not checked by a tool | `make formal-viterbi-16` |
 | ingress write queue | no word lost, duplicated or reordered, and at most 14 of 16 entries used, proved by induction at full size | `make formal` (`formal-ingress`) |
-| per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 17 min 48 s of wall time and 113 min of CPU time on the present tree, with two small proof jobs on the machine beside it (10 min 27 s and 77 min on an idle machine on the tree before), with the top-level harnesses built from a compiler profile; 1,452,019 checks passed, 0 failed, and no listed failure | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
+| per-landing run on a clean clone with an empty `HOME`, eight cores, nothing beside it (budget 30 min of wall time and 180 min of CPU time) | 10 min 17 s of wall time and 76 min of CPU time on the present tree on an idle machine (17 min 48 s and 113 min on an earlier tree with two small proof jobs beside it), with the top-level harnesses built from a compiler profile; 1,452,043 checks passed, 0 failed, and no listed failure | `env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run` |
 | planted faults | 34 of 36 deliberate one-line faults killed by their tests, the other 2 proved equivalent by eqy; faults 31 to 36, drawn from the lines of the false-lock band, re-seed run and gain schedule, all killed by `unit-loops` | `make mutants`, `make formal` (`mutants-equivalence`) |
 | RTL coverage, both builds, top level (the runs on the coverage harness) with the egress and register-file unit benches | 97.70 % of lines, 97.98 % of branches (target 90 %), 25 of 25 cover points of the test plan hit where it requires | `make coverage` |
 | full-size synthesis, slow corner, 600 MHz, before placement, Booth multipliers | present RTL with the two reset release flops merged by synthesis (mended since, not yet synthesized at full size): coherent build 1,224,351 cells, 162,585.1 um2 including 15 macros (8,629.0 um2), noncoherent build 1,396,941 cells, 185,323.7 um2 including 19 macros (9,565.4 um2). In both builds `apb_pready`, `m_axis_tvalid` and `s_axis_tready` fail by up to 37,982.8 ps (noncoherent 38,039.4 ps), because the merged flop puts them on the unbuffered reset net. With that net's arcs disabled as for the reset net, both builds leave +104.1 ps and no violating endpoint, the worst from the input `apb_pwdata` into a counter of the register file. 41 and 49 min, 4.7 and 5.3 GB. On the RTL before the floor and loss runs both builds met 600 MHz (+280.5 ps and +256.6 ps). With array multipliers both builds missed by 14.3 ps at the Farrow's second Horner step | `make synth`, `make synth BUILD=noncoherent` |
@@ -323,5 +323,5 @@ each mode and build also runs in the per-landing run, `make quaternary-draws`,
 | Three event-count checks of the directed loss scenarios of the loops bench fail on some seeds other than the committed one (`make unit-loops LOOPS_SEED=n`) | In the noncoherent build `loss` does not reach its timing loss on seeds 23 and 26, and `loss_run` does not count a run down on channel 2 on seed 28. These check that a scenario reached its event, and the RTL equals the bit-true model on every seed. The per-landing run uses seed 1. The random scenarios steer ten of sixteen channels through every false-lock, loss and floor run, and seeds 1 to 41 reach every one of them in both builds |
 | The noncoherent build meets the false-lock target with no margin (`make target-false-lock-rtl`: 19 of 20, 19 required) | Run 9117 waits at a timing false lock whose monitor sum lies inside the band and is re-seeded twice by the floor, but locks only at symbol 32,808, after the 30,000 of the rule. In the double-precision model the floor raised the noncoherent tuning runs from 151 to 157 of 160 |
 | `reset_neighbours` checks `DROP_COUNT` exactly only where no input beat falls between the last `STATUS` read that shows the reset pending and the first that shows it done (`make test-top`: 2 of 5 resets in the coherent build, 3 of 5 in the noncoherent build) | The bench records the cycle of every beat and APB access and bounds the drops of each reset from that record, because polling `STATUS` tells the end of the reset only to within a read. A fault that drops and counts one sample more, within that gap, moves the count and the context start in the model together, as before |
-| The run time of the per-landing run varies from run to run and has reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 17 minutes 48 seconds of wall time and 113 minutes of CPU time with two small proof jobs beside it, and the one before 10 minutes 27 seconds and 77 minutes on an idle machine, with the profile-guided harnesses (one measurement of the flow before them gave 26.2 minutes and 193 CPU minutes), and an earlier one 30 minutes 15 seconds and 118 minutes on nearly the same flow. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) an earlier flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
+| The run time of the per-landing run varies from run to run and has reached its wall-time budget of 30 minutes (`.ci/run`) | The last passing run took 10 minutes 17 seconds of wall time and 76 minutes of CPU time on an idle machine, and one before it 17 minutes 48 seconds and 113 minutes with two small proof jobs beside it, with the profile-guided harnesses (one measurement of the flow before them gave 26.2 minutes and 193 CPU minutes), and an earlier one 30 minutes 15 seconds and 118 minutes on nearly the same flow. The CPU time of one commit differed by about 15 % between two runs of an earlier flow (172 and 197 minutes), so a slow run can exceed the budget. On a clean clone pinned to two cores (`taskset -c 0,1`) an earlier flow passed in 69 minutes 59 seconds of wall time and 139 minutes of CPU time |
 | Coverage leaves out the longest top-level tests (`mode_change`, `noise_only`, `noise_only_3rc`, `ber_*`, `isolate_*`, `reset_neighbours`, `reset_in_flight`, `slow_channel`, `pull_in`, `load_limit`, `acquire_quarter_*`) and the simulations of `target-acquisition` and `target-false-lock-rtl` (`make coverage`) | Each simulation runs once, and these run on the harness without coverage, which takes about half the time per clock cycle, so the per-landing run fits its CPU budget. Without them the coverage target and every cover point are still met (97.50 % of lines and 97.91 % of branches on this tree, and on an earlier tree 97.80 % and 98.34 % against 98.38 % and 98.41 % with the nine tests from `ber_*` to `pull_in`). The register-file unit bench writes its coverage every 1,024 cycles, so its last cycles are not counted |
